@@ -1,0 +1,264 @@
+Algorithm and fixed-point specification
+=======================================
+
+This document defines every value the detector computes, bit for bit, so that the C reference model and the
+RTL, written apart, agree exactly. The algorithm is the adaptive overlapped cluster detector of "A
+Cost-Effective Adaptive Overlapped Cluster-Based MIMO Detector in a Frequency Domain Reconfigurable Modem"
+(IEEE Access, 2019), Sections III and IV, turned into a K-best search that produces max-log LLRs and applies
+the cluster rule to every survivor instead of once per layer. Widths and constants are named as in
+``rtl/dh_pkg.sv``.
+
+Conventions
+-----------
+
+All quantities are integers with a stated LSB weight. Complex values are pairs of integers, and a complex
+product (a + jb)(c + jd) = (ac - bd) + j(ad + bc) is formed exactly before any rounding. Sums are exact.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Notation
+     - Meaning
+   * - ``rnd(x, s)``
+     - (x + 2^(s-1)) >> s with an arithmetic (flooring) shift, so halves round towards plus infinity
+   * - ``sat(x, w)``
+     - x clamped to [-2^(w-1), 2^(w-1) - 1]
+   * - ``usat(x, w)``
+     - x clamped to [0, 2^w - 1]
+   * - ``isqrt(x)``
+     - the largest integer whose square is at most x
+   * - ``floor(a / b)``
+     - the integer quotient of nonnegative a and positive b
+   * - ``conj(x)``
+     - complex conjugate
+
+``rnd``, ``sat`` and ``usat`` act on each component of a complex value. There is no divide operator in the
+RTL: ``isqrt`` and ``floor(a / b)`` are computed by digit recurrence, which gives these exact results.
+
+Constellations
+--------------
+
+Stream modulation is QPSK, 16-, 64- or 256-QAM, with M = 2, 4, 8 or 16 levels per axis. On each axis,
+level index k = 0 .. M-1 sits at the grid value v(k) = 2k - (M - 1), an odd integer, so points are 2 grid
+units apart. The natural (unit average energy) value is v / a with the grid factor a = sqrt(2(M^2 - 1)/3).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - M
+     - a^2
+     - ``ka`` = round(a 2^12)
+     - ``ia2`` = round(2^20 / a^2)
+   * - QPSK
+     - 2
+     - 2
+     - 5793
+     - 524288
+   * - 16-QAM
+     - 4
+     - 10
+     - 12953
+     - 104858
+   * - 64-QAM
+     - 8
+     - 42
+     - 26545
+     - 24966
+   * - 256-QAM
+     - 16
+     - 170
+     - 53405
+     - 6168
+
+``kr[mi][mj]`` = round(a_i / a_j 2^14), rows mi and columns mj in the order QPSK, 16, 64, 256:
+
+.. code-block:: text
+
+   16384   7327   3575   1777
+   36636  16384   7995   3974
+   75081  33577  16384   8144
+  151053  67553  32962  16384
+
+Bits are labelled per axis with the Gray label gray(k) = k XOR (k >> 1) of m = log2(M) bits, most
+significant bit first (IEEE 802.11). For example a 16-QAM point at I = +1 (k = 2) has I label 11 and at
+I = -1 (k = 1) has 01.
+
+Channel preprocessing
+---------------------
+
+Inputs per tone are H (``h[r][c]``, row r, column c, signed 16 bits, LSB 2^-12) and the noise variance
+``nvar`` (unsigned 16 bits, LSB 2^-14). The steps below run in order.
+
+**Column energies.** e_c = sum over r of (h.re^2 + h.im^2), LSB 2^-24. The largest element energy is
+m = max over r, c of (h.re^2 + h.im^2).
+
+**Sort.** Streams are placed in layers by ascending e_c. Equal energies keep stream order, so the lower
+stream index takes the lower layer. ``perm[i]`` is the stream in layer i, and layer ``N_ANT``-1, holding the
+strongest column, is the root of the search. Sorting by e_c equals sorting by the normalized column gain of
+the reference, because all columns share the divisor m.
+
+**Layer gains.** gain[i] = 0 when m = 0, otherwise usat(floor(e_perm[i] 2^12 / m), 16), LSB 2^-12. The
+root's gain is therefore at least 1.0 (4096) for any nonzero H.
+
+**Gram matrix.** With a_i the column perm[i] of H, g_ij = sum over r of conj(a_i[r]) a_j[r] for i <= j, LSB
+2^-24, and nvar 2^10 is added to every g_ii. This is the Gram matrix of the MMSE-augmented channel
+[H P; sigma I].
+
+**Cholesky and Q.** For i = 0 .. N_ANT-1 in order:
+
+1. d_i = g_ii - sum over k < i of (r_ki.re^2 + r_ki.im^2), where r_ki are the stored ``r_off`` values.
+2. The floor applies when d_i < FLOOR2 = 2^14 (2^-10, so R_FLOOR = 2^-5). Then dd_i = FLOOR2, otherwise
+   dd_i = d_i.
+3. ``r_diag[i]`` = usat(isqrt(dd_i), 18), LSB 2^-12.
+4. ``inv_r[i]`` = usat(floor(2^28 / r_diag[i]), 22), LSB 2^-16.
+5. For every j > i: num_ij = g_ij - sum over k < i of conj(r_ki) r_kj, and ``r_off(i,j)`` =
+   sat(rnd(num_ij inv_r[i], 28), 20), LSB 2^-12.
+6. For every row r: t = (a_i[r] << 14) - sum over k < i of r_off(k,i) q_k[r], and q_i[r] =
+   sat(rnd(t inv_r[i], 28), 16), LSB 2^-14. When the floor applied, q_i is zero instead.
+
+The record stores ``qh[i][r]`` = conj(q_i[r]). ``r_off(i,j)`` is stored at index j(j-1)/2 + i.
+
+**Noise.** ``inv_nvar`` = 2^23 - 1 when nvar = 0, otherwise usat(floor(2^22 / nvar), 23), LSB 2^-8.
+
+The record holds ``perm``, ``qh``, ``r_diag``, ``inv_r``, ``r_off``, ``gain``, ``nvar`` and ``inv_nvar``.
+A zero column, two equal columns or zero noise therefore give a finite R and finite reciprocals. The
+diagonal is real and at least 2^-5.
+
+We use the Cholesky factor of the augmented Gram matrix and form Q1 by forward substitution, rather than
+Gram-Schmidt on the 2N x N augmented matrix, because R^H R then reproduces H^H H + sigma^2 I up to the
+rounding of R alone, and the schedule is fixed. The square root and reciprocal are exact digit
+recurrences instead of a table with Newton steps, so no table has to be shared between the model and the
+RTL.
+
+Rotation and per-layer parameters
+---------------------------------
+
+Per vector, with y[r] (signed 16 bits, LSB 2^-12), the record of its tone and the configuration snapshot.
+The modulation of layer i is lmod[i] = modulation of stream perm[i].
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Definition
+     - LSB
+   * - z_i
+     - sat(rnd(sum over r of qh[i][r] y[r], 14), 20)
+     - 2^-12
+   * - zt_i
+     - sat(rnd(z_i inv_r[i], 16), 24)
+     - 2^-12
+   * - ``ztg`` of layer i
+     - sat(rnd(zt_i ka[lmod[i]], 16), 24)
+     - 2^-8 grid units
+   * - rho_ij (j > i)
+     - sat(rnd(r_off(i,j) inv_r[i], 16), 22)
+     - 2^-12
+   * - ``rhog`` of layer i, entry j-i-1
+     - sat(rnd(rho_ij kr[lmod[i]][lmod[j]], 14), 24)
+     - 2^-12
+   * - ``weight`` of layer i
+     - usat(rnd(r_diag[i]^2 ia2[lmod[i]], 28), 24)
+     - 2^-16
+   * - ``corr`` of layer i
+     - usat(rnd(nvar ia2[lmod[i]], 16), 20)
+     - 2^-18
+
+Unused ``rhog`` entries are zero. zt is the first step of back-substitution, and ``ztg`` of the root layer
+is the linear MMSE pre-estimate of the root symbol in grid units. Below the root we continue the
+back-substitution along each survivor's own decisions (next section), which takes the place of the
+reference's per-layer pre-estimate. We never form the unsaturated pre-estimate x_hat of the lower layers,
+because with the floored diagonal its cancellation would need about 40 integer bits.
+
+A vector with an error code is processed from an all-zero record. Its output LLRs are forced to zero, so
+the values inside the search do not matter for it.
+
+Tree search
+-----------
+
+Layers are processed from ``N_ANT``-1 (the root) down to 0. Each layer takes a list of ``K_MAX`` survivor
+entries and produces one. The root's input list has one valid entry at position 0 with metric 0 and no
+symbols. A survivor's rank is its position in its list. Symbols are kept in grid units.
+
+**Per-survivor estimate.** For survivor p with symbols s_j of the layers above (j > i):
+
+  acc = (ztg << 4) - sum over j > i of rhog[j-i-1] s_j, and e = sat(rnd(acc, 4), 24), LSB 2^-8.
+
+This equals (z_i - sum r_ij s_j) / r_ii scaled to layer i's grid, since rhog already carries the ratio of
+the two layers' grid factors. At the root, e = ``ztg``.
+
+**Slicing.** On each axis (I uses e.re, Q uses e.im), with M the layer's levels: the slicer's copy is
+es = e clamped to [-(M+1) 256, (M+1) 256], and k0 = clamp((es + 256 M) >> 9, 0, M-1) with an arithmetic
+shift. An estimate exactly on a decision boundary goes to the higher level. Only es is clamped. The PED
+uses e.
+
+**Overlapped windows.** On each axis the two 2-level windows containing k0 start at a_lo = min(max(k0-1, 0),
+M-2) and a_hi = min(k0, M-2), so they shift inward at the constellation edge (for QPSK both are {0, 1}).
+For a window starting at a, its outer boundaries are half a spacing beyond its outer points:
+lo = (2a - M) 256 and hi = (2a + 4 - M) 256. With d1 = es - lo and d2 = hi - es, the axis ratio is
+mn / mx with mn = max(min(d1, d2), 0) and mx = max(d1, d2).
+
+**Edge-ratio removal.** The four clusters are the products (I window, Q window). A cluster is removed when
+mn_I mn_Q 2^16 < tb mx_I mx_Q, where tb is the EDGE register. If all four are removed, each axis keeps
+its own window with the larger ratio, comparing mn_hi mx_lo > mn_lo mx_hi, and the lower window on a tie.
+
+**Box.** On each axis the box runs from the lowest start to the highest start plus one among the kept
+clusters' windows on that axis, so it is 2 or 3 levels wide: b_lo .. b_hi, width w = b_hi - b_lo + 1.
+
+**Dynamic sizing.** With g the layer gain and t1, t2 the GAIN_LOW and GAIN_HIGH registers, an axis is
+"near high" when es >= (b_lo + b_hi - (M - 1)) 256, that is when e is at or above the box centre. Both
+axes take this from the box before sizing.
+
+- If g < t1 (grow): first the I axis, if w_I < M and (w_I + 1) w_Q <= ``N_CAND``, grows by one level, at
+  the high side if (near high and b_hi < M - 1) or b_lo = 0, otherwise at the low side. Then the Q axis
+  likewise, if w_Q < M and w_I (w_Q + 1) <= ``N_CAND`` with the new w_I.
+- Otherwise, if g > t2 (shrink): each axis with w > 2 drops one level, b_lo if near high, b_hi otherwise.
+
+An estimate exactly at the box centre counts as near high, so it grows at the high side and shrinks at the
+low side. The box always lies inside the constellation, never repeats a point and holds 4 to 16 points.
+
+**Children.** Child slot s = 4 qo + io for io, qo in 0 .. 3 is valid when io < w_I and qo < w_Q, and its
+symbol is (v(b_lo,I + io), v(b_lo,Q + qo)).
+
+**Partial Euclidean distance.** For a valid child c:
+
+  dI = sat(e.re - 256 c.re, 16), dQ = sat(e.im - 256 c.im, 16), dist = dI^2 + dQ^2 (LSB 2^-16),
+  ped = rnd(weight rnd(dist, 10), 8) (LSB 2^-14), metric = min(MET_MAX, parent metric + ped).
+
+``MET_MAX`` is 2^20 - 1. Metrics are in the units of |y|^2 with LSB 2^-14.
+
+**Selection.** Every valid child of every valid survivor is a candidate with the key (metric, index),
+index = 16 rank + slot. Keys are unique. Let K = min(k register, ``K_MAX``) and C the number of
+candidates. The output list holds the min(K, C) smallest keys in ascending key order (a lower metric
+first, and the lower index on equal metrics), each as its parent's symbols with s_i set to the child's
+symbol, followed by invalid entries. The fields of invalid entries are not specified.
+
+Every list therefore holds min(K, C) distinct valid paths in key order, followed only by invalid entries.
+The root has at least 4 candidates, so every list holds at least one path.
+
+The sorter feeds child slot s of each survivor to subgroup g(s), with g = 0, 8, 1, 9, 2, 10, 3, 11, 4, 12,
+5, 13, 6, 14, 7, 15 for s = 0 .. 15, the interleaved mapping of the reference (Section IV, Algorithm 5).
+The mapping does not change the result, which depends only on the keys.
+
+Soft output
+-----------
+
+The final list (the output of layer 0) gives the LLRs. For an error vector every LLR is zero.
+
+1. Each valid path p gets a corrected metric cm_p = metric_p - rnd(sum over i of corr_i (s_i.re^2 +
+   s_i.im^2), 4), signed, LSB 2^-14. The search metric is ||y - Hs||^2 + sigma^2 ||s||^2 plus a
+   constant, because of the MMSE augmentation, and the correction removes the second term, which would
+   otherwise bias every decision towards inner points.
+2. The best path is the valid path with the smallest cm, the lower list position on a tie.
+3. For each layer i (stream perm[i], modulation lmod[i]) and each of its 2m bits, x is the best path's bit.
+   If some valid path has the other bit value, with the smallest cm among those being c, then
+   mag = clamp(rnd((c - cm_best) inv_nvar, 21), 1, 31). Otherwise mag is the CLIP register value.
+4. The LLR is +mag when x = 0 and -mag when x = 1, in units of 0.5.
+
+The magnitude is at least 1, so the sign of every LLR always gives the best path's bit. The hard decision
+of a stream is the best path's symbol, and it equals the bits read from the LLR signs.
+
+Worked example: a 16-QAM stream where the best path has I level k = 2 (label 11). For lane 0 (bit b0 = 1)
+the nearest path with b0 = 0 has cm 0.05 above the best, and inv_nvar is 40.0 (nvar = 0.025). Then
+rnd(0.05 40.0 2) = 4, and the lane carries -4, meaning ln(P0/P1) = -2.0.
