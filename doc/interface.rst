@@ -2,8 +2,8 @@ Interface specification
 =======================
 
 Dunhuang-MIMO is seen through three AXI4-Stream ports, an APB4 register port, one level interrupt and one
-commit strobe, all on the single clock ``clk_i``. Channel sets arrive on ``s_chan``, received tone vectors
-on ``s_y``, and one beat of LLRs per vector leaves on ``m_llr``. This document gives everything that can be
+commit strobe, all on the single clock ``clk_i``. Channel sets arrive on ``s_chan_*``, received tone vectors
+on ``s_y_*``, and one beat of LLRs per vector leaves on ``m_llr_*``. This document gives everything that can be
 observed at these ports. The arithmetic behind the LLR values is in the algorithm and fixed-point
 specification (``doc/algorithm.rst``).
 
@@ -63,63 +63,63 @@ Ports
      - in
      - 1
      - asynchronous reset, active low
-   * - ``s_y_tvalid``, ``s_y_tready``
+   * - ``s_y_tvalid_i``, ``s_y_tready_o``
      - in, out
      - 1
      - vector handshake
-   * - ``s_y_tdata``
+   * - ``s_y_tdata_i``
      - in
      - 32 x ``N_ANT``
      - received vector y, antenna r in bits [32r+31:32r], I in the low half, Q in the high half
-   * - ``s_y_tuser``
+   * - ``s_y_tuser_i``
      - in
      - 28
      - [11:0] tone index, [27:12] packet tag
-   * - ``s_y_tlast``
+   * - ``s_y_tlast_i``
      - in
      - 1
      - copied to the vector's output beat
-   * - ``s_chan_tvalid``, ``s_chan_tready``
+   * - ``s_chan_tvalid_i``, ``s_chan_tready_o``
      - in, out
      - 1
      - channel beat handshake
-   * - ``s_chan_tdata``
+   * - ``s_chan_tdata_i``
      - in
      - 32 x ``N_ANT``
      - one column of H, row r in bits [32r+31:32r], I low, Q high
-   * - ``s_chan_tuser``
+   * - ``s_chan_tuser_i``
      - in
      - 31
      - [11:0] tone index, [14:12] column index, [30:15] noise variance
-   * - ``s_chan_tlast``
+   * - ``s_chan_tlast_i``
      - in
      - 1
      - ends the channel set
-   * - ``m_llr_tvalid``, ``m_llr_tready``
+   * - ``m_llr_tvalid_o``, ``m_llr_tready_i``
      - out, in
      - 1
      - output handshake
-   * - ``m_llr_tdata``
+   * - ``m_llr_tdata_o``
      - out
      - 64 x ``N_ANT``
      - LLR byte lane 8s+b holds bit b of stream s
-   * - ``m_llr_tkeep``
+   * - ``m_llr_tkeep_o``
      - out
      - 8 x ``N_ANT``
      - byte lanes that carry an LLR
-   * - ``m_llr_tuser``
+   * - ``m_llr_tuser_o``
      - out
      - 31
      - [11:0] tone, [27:12] tag, [28] bank, [30:29] error code
-   * - ``m_llr_tlast``
+   * - ``m_llr_tlast_o``
      - out
      - 1
-     - ``s_y_tlast`` of the vector
-   * - ``paddr``, ``psel``, ``penable``, ``pwrite``, ``pwdata``, ``pstrb``, ``pprot``
+     - ``s_y_tlast_i`` of the vector
+   * - ``paddr_i``, ``psel_i``, ``penable_i``, ``pwrite_i``, ``pwdata_i``, ``pstrb_i``, ``pprot_i``
      - in
      - 12, 1, 1, 1, 32, 4, 3
      - APB4 requester signals
-   * - ``prdata``, ``pready``, ``pslverr``
+   * - ``prdata_o``, ``pready_o``, ``pslverr_o``
      - out
      - 32, 1, 1
      - APB4 completer signals
@@ -153,17 +153,17 @@ marks exactly the used lanes. Unused lanes carry zero.
 Vector path
 -----------
 
-A vector is accepted on ``s_y`` when ``s_y_tvalid`` and ``s_y_tready`` are both high at a rising edge. The
-block raises ``s_y_tready`` only when an output buffer entry is free for the vector, at least ``VEC_II``
-cycles have passed since the previous acceptance, and reset is not active. With ``m_llr_tready`` held high
-and ``s_y_tvalid`` held high, exactly one vector is accepted every ``VEC_II`` cycles, indefinitely, whatever
-happens on ``s_chan``.
+A vector is accepted on ``s_y_*`` when ``s_y_tvalid_i`` and ``s_y_tready_o`` are both high at a rising edge. The
+block raises ``s_y_tready_o`` only when an output buffer entry is free for the vector, at least ``VEC_II``
+cycles have passed since the previous acceptance, and reset is not active. With ``m_llr_tready_i`` held high
+and ``s_y_tvalid_i`` held high, exactly one vector is accepted every ``VEC_II`` cycles, indefinitely, whatever
+happens on ``s_chan_*``.
 
-Every accepted vector produces exactly one ``m_llr`` beat, and beats leave in acceptance order. The latency
-from the acceptance edge to the first edge with ``m_llr_tvalid`` high for that vector is at most 160 cycles
-(320 for ``N_ANT`` = 8) when ``m_llr_tready`` is high. When ``m_llr_tready`` is low the output buffer (32
-entries) fills and ``s_y_tready`` falls, so nothing is dropped. ``m_llr_tdata``, ``m_llr_tkeep``,
-``m_llr_tuser`` and ``m_llr_tlast`` are stable while ``m_llr_tvalid`` is high and ``m_llr_tready`` is low.
+Every accepted vector produces exactly one ``m_llr_*`` beat, and beats leave in acceptance order. The latency
+from the acceptance edge to the first edge with ``m_llr_tvalid_o`` high for that vector is at most 160 cycles
+(320 for ``N_ANT`` = 8) when ``m_llr_tready_i`` is high. When ``m_llr_tready_i`` is low the output buffer (32
+entries) fills and ``s_y_tready_o`` falls, so nothing is dropped. ``m_llr_tdata_o``, ``m_llr_tkeep_o``,
+``m_llr_tuser_o`` and ``m_llr_tlast_o`` are stable while ``m_llr_tvalid_o`` is high and ``m_llr_tready_i`` is low.
 
 Each vector takes a snapshot of the configuration registers (modulation, K, thresholds, clip) when it is
 accepted. A register write takes effect at the clock edge that completes its access phase. A vector
@@ -172,7 +172,7 @@ accepted at that same edge uses the old value, and a vector accepted at any late
 Channel sets and banks
 ----------------------
 
-A channel set is a sequence of tones on ``s_chan``. A tone is ``N_ANT`` beats, one column of H per beat, in
+A channel set is a sequence of tones on ``s_chan_*``. A tone is ``N_ANT`` beats, one column of H per beat, in
 column order 0 to ``N_ANT``-1, each carrying the tone index and its column index in TUSER. The noise
 variance of a tone is taken from its column-0 beat, and the values on the other beats are ignored. TLAST on
 any beat ends the set. Tones may come in any order and may repeat, in which case the last one written wins.
@@ -190,10 +190,10 @@ The ordering point is the commit of a set, signalled by ``chan_commit_o``:
 3. A vector accepted in a cycle where ``chan_commit_o`` is high, or later, uses the new set. A vector
    accepted before that cycle uses the previous set. Every output beat carries the bank it used in
    ``m_llr_tuser[28]``.
-4. ``s_chan_tready`` is low from the TLAST beat until the commit, and after the commit for as long as any
+4. ``s_chan_tready_o`` is low from the TLAST beat until the commit, and after the commit for as long as any
    accepted vector tagged with the bank that the next set would overwrite has not yet read the store (at
    most 8 cycles).
-5. ``s_chan_tready`` paces the input to one tone every ``CHAN_II`` cycles: after the column-0 beat of a tone
+5. ``s_chan_tready_o`` paces the input to one tone every ``CHAN_II`` cycles: after the column-0 beat of a tone
    is accepted, the next column-0 beat is accepted no earlier than ``CHAN_II`` cycles later. Beats within a
    tone may come on consecutive cycles.
 
@@ -257,9 +257,9 @@ Reset
 
 ``rst_ni`` resets the whole block asynchronously. Its release is synchronized to ``clk_i`` through two
 flip-flops, so the block leaves reset on the second rising edge after ``rst_ni`` rises. While the internal
-reset is active ``s_y_tready``, ``s_chan_tready``, ``pready``, ``m_llr_tvalid``, ``irq_o`` and
+reset is active ``s_y_tready_o``, ``s_chan_tready_o``, ``pready_o``, ``m_llr_tvalid_o``, ``irq_o`` and
 ``chan_commit_o`` are low. Reset clears the output buffer and every vector in flight (they are lost and
-never appear at ``m_llr``), the bank state (no set is active, so vectors are flagged with code 1 until a set
+never appear at ``m_llr_*``), the bank state (no set is active, so vectors are flagged with code 1 until a set
 commits), any set being loaded, all registers to their reset values, and the counters. The SRAM contents
 are not reset and are never read before they are written. From the first cycle after reset the ports accept
 transfers as described above.
@@ -271,10 +271,10 @@ column-0 beat (CHAN_ALIGN).
 Registers
 ---------
 
-The APB4 completer has no wait states (``pready`` is high in every access phase outside reset). Addresses
-are byte addresses of 32-bit registers. ``pstrb`` and ``pprot`` are ignored, so every write writes the
+The APB4 completer has no wait states (``pready_o`` is high in every access phase outside reset). Addresses
+are byte addresses of 32-bit registers. ``pstrb_i`` and ``pprot_i`` are ignored, so every write writes the
 whole register. A write to an unmapped or read-only address, and a write of an illegal value, completes with
-``pslverr`` high and changes nothing. A read of an unmapped address returns zero with ``pslverr`` high.
+``pslverr_o`` high and changes nothing. A read of an unmapped address returns zero with ``pslverr_o`` high.
 
 .. list-table::
    :header-rows: 1
@@ -426,6 +426,6 @@ Requests that meet
    * - a set's TLAST and a vector at the same edge
      - the vector uses the previous set (the commit comes later)
    * - a channel beat while a commit is pending, or while the target bank still has readers
-     - held off by ``s_chan_tready`` low
-   * - ``m_llr_tready`` low for a long time
-     - the output buffer fills and ``s_y_tready`` falls; channel sets still load and commit
+     - held off by ``s_chan_tready_o`` low
+   * - ``m_llr_tready_i`` low for a long time
+     - the output buffer fills and ``s_y_tready_o`` falls; channel sets still load and commit
