@@ -1,0 +1,50 @@
+# Team tools: synthesis, synthesis lint, the simulator, equivalence and layout
+GATESYN ?= gatesyn
+POPPY ?= poppy
+EQCHECK ?= eqcheck
+LAYPNR ?= laypnr
+
+# ASAP7 slow corner, RVT cells, macros last (the first library sets the time unit)
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SLOW_LIBS = \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/fakeram7_256x256.lib \
+  $(ASAP7_LIB_DIR)/fakeregfile_32x46.lib
+
+# Lint for synthesis: latches, loops, undriven and multiply driven nets refused
+ELAB_DIR = $(BUILD)/elab
+define ELAB_RECIPE
+	@command -v $(GATESYN) >/dev/null || { echo "ERROR: $(GATESYN) not found"; exit 1; }
+	@mkdir -p $(ELAB_DIR)
+	@rm -f $(ELAB_DIR)/record.json
+	$(GATESYN) --run-record $(ELAB_DIR)/record.json lint --top $(TOP) --rules chip --no-latches \
+	  --ours $(MACRO_BLACKBOXES) --empty-blackboxes -f $(ELAB_FILELIST) > $(ELAB_DIR)/lint.log 2>&1; \
+	  status=$$?; cat $(ELAB_DIR)/lint.log; \
+	  python3 tools/check_record.py $(ELAB_DIR)/record.json $$status
+endef
+
+# Full synthesis at 600 MHz
+SYNTH_DIR = $(BUILD)/synth
+define SYNTH_RECIPE
+	@command -v $(GATESYN) >/dev/null || { echo "ERROR: $(GATESYN) not found"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "ERROR: FLOW_HOME is not set"; exit 1; }
+	@for lib in $(SLOW_LIBS); do test -f $$lib || { echo "ERROR: missing $$lib"; exit 1; }; done
+	@rm -rf $(SYNTH_DIR); mkdir -p $(SYNTH_DIR)
+	$(GATESYN) --run-record $(SYNTH_DIR)/record.json tools/synth.tcl $(TOP) $(SYNTH_FILELIST) \
+	  syn/constraints.sdc $(SYNTH_DIR) $(NPROC) $(SLOW_LIBS) > $(SYNTH_DIR)/synth.log 2>&1; \
+	  status=$$?; tail -n 30 $(SYNTH_DIR)/synth.log; \
+	  python3 tools/check_record.py $(SYNTH_DIR)/record.json $$status
+	python3 tools/synth_summary.py $(SYNTH_DIR)
+endef
+
+# Simulator for the top-level tests; the runner fills the braces
+TEAM_SIM_NAME = sim
+TEAM_SIM_RUN = $(POPPY) sim --top {top} --seed {seed} --cache {cache} {defines} -f {files} {dpi} {plusargs}
+TEAM_SIM_DPI = -sv_lib {lib}
+
+TEAM_TOOLS = $(GATESYN) $(POPPY)
+TOOL_VERSIONS = $(GATESYN) $(LAYPNR) $(POPPY) $(EQCHECK)
