@@ -1,0 +1,103 @@
+# Dunhuang-MIMO: lint, simulation, synthesis checks
+SHELL := /bin/bash
+.DEFAULT_GOAL := help
+
+BUILD ?= build
+TOP ?= dh_mimo_top
+DEFAULT_BUILD ?= 4x4
+LINT_BUILDS ?= 2x2 4x4 8x8
+NPROC := $(shell nproc 2>/dev/null || echo 2)
+TEST_TIMEOUT ?= 300
+PYTHON ?= python3
+# PARTIAL=1 reads only the listed RTL files that exist (for work in progress, never in CI)
+PARTIAL ?= 0
+
+MODEL_FILES := $(wildcard dv/models/*.sv)
+LINT_WAIVERS := rtl/lint/waivers.vlt
+MACRO_BLACKBOXES := syn/macro_blackboxes.v
+
+include tools/tools.mk
+
+# File list of a build, or its copy with missing files left out under PARTIAL=1
+ifeq ($(PARTIAL),1)
+filelist = $(BUILD)/partial/build_$(1).f
+else
+filelist = rtl/build_$(1).f
+endif
+ELAB_FILELIST = $(call filelist,$(DEFAULT_BUILD))
+SYNTH_FILELIST = $(call filelist,$(DEFAULT_BUILD))
+
+.PHONY: help lint test elab synth ci versions print-team-tools partial-lists clean
+
+help:
+	@echo "make lint   Verilator -Wall and slang on the 2x2, 4x4 and 8x8 builds (TOP=$(TOP))"
+	@echo "make test   unit and top-level simulations"
+	@echo "make elab   synthesis lint of the default build"
+	@echo "make synth  synthesis of the default build at the slow corner"
+	@echo "make ci     lint, test and elab with one closing count"
+
+partial-lists:
+ifeq ($(PARTIAL),1)
+	@mkdir -p $(BUILD)/partial
+	@: > $(BUILD)/partial/dh_mimo.f
+	@while read -r word; do \
+	  case "$$word" in \
+	    ""|+*|-*) echo "$$word" >> $(BUILD)/partial/dh_mimo.f ;; \
+	    *) if [ -f "$$word" ]; then echo "$$word" >> $(BUILD)/partial/dh_mimo.f; \
+	       else echo "WARNING: PARTIAL=1 leaves out missing $$word"; fi ;; \
+	  esac; \
+	done < rtl/dh_mimo.f
+	@for build in $(sort $(LINT_BUILDS) $(DEFAULT_BUILD)); do \
+	  sed 's#^-f rtl/dh_mimo.f$$#-f $(BUILD)/partial/dh_mimo.f#' rtl/build_$$build.f > $(BUILD)/partial/build_$$build.f; \
+	done
+endif
+
+lint: partial-lists
+	@command -v verilator >/dev/null || { echo "ERROR: verilator not found"; exit 1; }
+	@command -v slang >/dev/null || { echo "ERROR: slang not found"; exit 1; }
+	@failed=""; \
+	for build in $(LINT_BUILDS); do \
+	  list=$(BUILD)/partial/build_$$build.f; [ "$(PARTIAL)" = 1 ] || list=rtl/build_$$build.f; \
+	  echo "== Verilator -Wall, build $$build, top $(TOP)"; \
+	  verilator --lint-only --quiet-stats -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $$list $(MODEL_FILES) \
+	    || failed="$$failed verilator:$$build"; \
+	  echo "== slang, build $$build, top $(TOP)"; \
+	  slang --quiet --error-limit 50 -Werror --top $(TOP) -f $$list $(MODEL_FILES) \
+	    || failed="$$failed slang:$$build"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "ERROR: lint failed:$$failed"; exit 1; fi; \
+	echo "lint: clean on $(LINT_BUILDS)"
+
+test:
+	@command -v verilator >/dev/null || { echo "ERROR: verilator not found"; exit 1; }
+	@command -v $(firstword $(TEAM_SIM_RUN)) >/dev/null || { echo "ERROR: the team simulator is not found"; exit 1; }
+	@TEAM_SIM_RUN='$(TEAM_SIM_RUN)' TEAM_SIM_DPI='$(TEAM_SIM_DPI)' TEAM_SIM_NAME='$(TEAM_SIM_NAME)' \
+	  $(PYTHON) dv/scripts/run_tests.py --jobs $(NPROC) --timeout $(TEST_TIMEOUT) --team-sim \
+	  --build-dir $(BUILD)/sim $(TEST_ARGS)
+
+elab: partial-lists
+	$(ELAB_RECIPE)
+
+synth: partial-lists
+	$(SYNTH_RECIPE)
+
+# Lint and elab count as one test each beside every simulation
+ci:
+	@mkdir -p $(BUILD)/ci
+	@rm -f $(BUILD)/ci/*.result
+	@if $(MAKE) --no-print-directory lint; then echo "PASS lint"; else echo "FAIL lint"; fi \
+	  | tee /dev/stderr | tail -n 1 > $(BUILD)/ci/lint.result
+	@$(MAKE) --no-print-directory test TEST_ARGS="--no-summary --results $(BUILD)/ci/test.result $(TEST_ARGS)" || true
+	@if $(MAKE) --no-print-directory elab; then echo "PASS elab"; else echo "FAIL elab"; fi \
+	  | tee /dev/stderr | tail -n 1 > $(BUILD)/ci/elab.result
+	@$(PYTHON) dv/scripts/summary.py $(BUILD)/ci/lint.result $(BUILD)/ci/test.result $(BUILD)/ci/elab.result
+
+print-team-tools:
+	@echo $(TEAM_TOOLS)
+
+versions:
+	@for tool in $(TOOL_VERSIONS) verilator slang verible-verilog-format sby; do \
+	  printf '%s: ' $$tool; $$tool --version 2>&1 | head -n 1; done
+
+clean:
+	rm -rf $(BUILD)

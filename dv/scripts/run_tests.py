@@ -1,0 +1,384 @@
+"""Build and run the unit and top-level testbenches, one line per test and a closing count."""
+import argparse
+import hashlib
+import os
+import re
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+import zlib
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+DEFAULT_BUILD = "4x4"
+INCLUDE_DIR = "rtl"
+FAIL_LINE = re.compile(r"%Error|Error:|\bERROR\b|assert\w*\W.*\bfail|\bfail\w*\W.*\bassert", re.IGNORECASE)
+PASS_LINE = re.compile(r"^TEST PASSED", re.MULTILINE)
+
+
+def read_words(path):
+    """Words of a list file, without comments and blank lines."""
+    words = []
+    for line in path.read_text().splitlines():
+        line = re.sub(r"(#|//).*$", "", line).strip()
+        if line:
+            words.extend(shlex.split(line))
+    return words
+
+
+def parse_defines(words, source):
+    defines = {}
+    for word in words:
+        if word.startswith("+define+"):
+            for item in word[len("+define+"):].split("+"):
+                if item:
+                    name, _, value = item.partition("=")
+                    defines[name] = value
+        elif word == "-f" or word.endswith(".f"):
+            continue
+        else:
+            raise ValueError(f"{source}: only +define+ lines expected, found {word}")
+    return defines
+
+
+def load_builds():
+    """Shipped builds from rtl/build_*.f, extra ones from dv/scripts/builds.txt."""
+    builds = {}
+    for path in sorted(ROOT.glob("rtl/build_*.f")):
+        name = path.stem[len("build_"):]
+        words = [w for w in read_words(path)]
+        kept = []
+        skip = False
+        for word in words:
+            if skip:
+                skip = False
+                continue
+            if word == "-f":
+                skip = True
+                continue
+            kept.append(word)
+        builds[name] = parse_defines(kept, path)
+    table = ROOT / "dv/scripts/builds.txt"
+    for line in table.read_text().splitlines():
+        line = re.sub(r"#.*$", "", line).strip()
+        if not line:
+            continue
+        name, base, *overrides = line.split()
+        if base not in builds:
+            raise ValueError(f"{table}: build {name} names unknown base {base}")
+        defines = dict(builds[base])
+        defines.update(parse_defines(overrides, table))
+        builds[name] = defines
+    return builds
+
+
+def files_of(list_path, seen=None):
+    """Every file a file list reaches, for the cache key."""
+    seen = set() if seen is None else seen
+    found = [list_path]
+    words = read_words(list_path)
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word in ("-f", "-F"):
+            index += 1
+            nested = ROOT / words[index]
+            if nested not in seen:
+                seen.add(nested)
+                found += files_of(nested, seen)
+        elif word.startswith("+incdir+"):
+            for folder in word[len("+incdir+"):].split("+"):
+                if folder:
+                    found += sorted((ROOT / folder).glob("*.svh"))
+        elif not word.startswith(("+", "-")):
+            found.append(ROOT / word)
+        index += 1
+    return found
+
+
+class Testbench:
+    def __init__(self, folder, is_top):
+        self.folder = folder
+        self.is_top = is_top
+        self.name = "top" if is_top else folder.name
+        self.top = "tb_dh_mimo_top" if is_top else f"tb_{folder.name}"
+        self.files = folder / "files.f"
+        self.csrc = read_words(folder / "csrc.f") if (folder / "csrc.f").exists() else []
+        self.defines = {}
+        if (folder / "defines.f").exists():
+            self.defines = parse_defines(read_words(folder / "defines.f"), folder / "defines.f")
+
+    def tests(self):
+        result = []
+        for number, line in enumerate((self.folder / "tests.txt").read_text().splitlines(), 1):
+            line = re.sub(r"#.*$", "", line).strip()
+            if not line:
+                continue
+            words = shlex.split(line)
+            build = DEFAULT_BUILD
+            if words[0].startswith("@"):
+                build = words.pop(0)[1:]
+            if not words:
+                raise ValueError(f"{self.folder}/tests.txt:{number}: no test name")
+            result.append((words[0], build, words[1:]))
+        return result
+
+
+class Runner:
+    def __init__(self, args):
+        self.args = args
+        self.build_root = ROOT / args.build_dir
+        self.lock = threading.Lock()
+        self.results = []
+        self.compiles = {}
+        self.vltstd = None
+        self.team_run = os.environ.get("TEAM_SIM_RUN", "")
+        self.team_dpi = os.environ.get("TEAM_SIM_DPI", "")
+        self.team_name = os.environ.get("TEAM_SIM_NAME", "")
+
+    def report(self, name, passed, detail):
+        with self.lock:
+            self.results.append((name, passed))
+            state = "PASS" if passed else "FAIL"
+            print(f"{state} {name}{'  ' + detail if detail else ''}", flush=True)
+
+    def run(self, command, log, timeout, cwd=ROOT):
+        """Run a command in its own process group; returns (status, timed_out)."""
+        with open(log, "w") as handle:
+            handle.write("$ " + " ".join(shlex.quote(str(c)) for c in command) + "\n")
+            handle.flush()
+            process = subprocess.Popen(
+                [str(c) for c in command],
+                cwd=cwd,
+                stdin=subprocess.DEVNULL,
+                stdout=handle,
+                stderr=subprocess.STDOUT,
+                start_new_session=True,
+            )
+            try:
+                return process.wait(timeout=timeout), False
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return -1, True
+
+    def define_words(self, defines):
+        """Build macros and the project's include folder, for both simulators."""
+        words = [f"+define+{name}={value}" if value else f"+define+{name}" for name, value in defines.items()]
+        return words + [f"+incdir+{INCLUDE_DIR}"]
+
+    def key_of(self, bench, defines, simulator, extra):
+        digest = hashlib.sha256()
+        for path in files_of(bench.files) + [ROOT / c for c in bench.csrc]:
+            digest.update(str(path).encode())
+            digest.update(path.read_bytes() if path.exists() else b"missing")
+        digest.update(repr((sorted(defines.items()), simulator, extra)).encode())
+        return digest.hexdigest()
+
+    def build_dpi(self, bench, defines, work):
+        """C model objects and a shared library, compiled with the build's macros."""
+        if not bench.csrc:
+            return [], None
+        if self.vltstd is None:
+            root = subprocess.run(
+                ["verilator", "--getenv", "VERILATOR_ROOT"], capture_output=True, text=True, check=True
+            ).stdout.strip()
+            self.vltstd = Path(root) / "include" / "vltstd"
+        objects = []
+        flags = ["-O2", "-std=gnu11", "-fPIC", f"-I{self.vltstd}"] + [
+            f"-D{name}={value}" if value else f"-D{name}" for name, value in defines.items()
+        ]
+        for source in bench.csrc:
+            source_path = ROOT / source
+            flags.append(f"-I{source_path.parent}")
+        for source in bench.csrc:
+            target = work / (Path(source).stem + ".o")
+            status, _ = self.run(["cc", *flags, "-c", ROOT / source, "-o", target], work / "cc.log", 300)
+            if status != 0:
+                raise RuntimeError(f"C compile of {source} failed, see {work / 'cc.log'}")
+            objects.append(target)
+        library = work / "libdpi.so"
+        status, _ = self.run(["cc", "-shared", "-o", library, *objects], work / "ld.log", 300)
+        if status != 0:
+            raise RuntimeError(f"DPI library link failed, see {work / 'ld.log'}")
+        return objects, library
+
+    def compile(self, bench, build, simulator, threads):
+        """Build once per (testbench, build, simulator); returns a dict with what a run needs."""
+        defines = dict(self.builds[build])
+        defines.update(bench.defines)
+        work = self.build_root / bench.name / build / simulator
+        key = self.key_of(bench, defines, simulator, self.team_run)
+        stamp = work / "stamp"
+        info = {"work": work, "defines": defines}
+        if simulator == "verilator":
+            info["binary"] = work / "obj" / "sim"
+            if stamp.exists() and stamp.read_text() == key and info["binary"].exists():
+                return info
+            if work.exists():
+                shutil.rmtree(work)
+            work.mkdir(parents=True)
+            objects, _ = self.build_dpi(bench, defines, work)
+            command = [
+                "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+                "--x-initial", "unique", "--x-assign", "unique",
+                "--top-module", bench.top, "-Mdir", work / "obj", "-o", "sim",
+                "-j", str(threads), "-CFLAGS", "-O2",
+                *self.define_words(defines), "-f", bench.files, *objects,
+            ]
+            status, timed_out = self.run(command, work / "build.log", self.args.compile_timeout)
+            if status != 0 or not info["binary"].exists():
+                raise RuntimeError(
+                    f"build {'timed out' if timed_out else 'failed'}, see {work / 'build.log'}"
+                )
+        else:
+            if stamp.exists() and stamp.read_text() == key:
+                info["library"] = work / "libdpi.so" if bench.csrc else None
+                return info
+            if work.exists():
+                shutil.rmtree(work)
+            work.mkdir(parents=True)
+            _, info["library"] = self.build_dpi(bench, defines, work)
+        stamp.write_text(key)
+        if simulator != "verilator":
+            info["library"] = work / "libdpi.so" if bench.csrc else None
+        return info
+
+    def seed_of(self, label):
+        return zlib.crc32(label.encode()) % 1000000 + 1
+
+    def run_test(self, bench, name, build, plusargs, simulator, info):
+        label = f"{bench.name}/{name}" + (f"@{build}" if build != DEFAULT_BUILD else "")
+        label += f" [{simulator}]"
+        seed = self.seed_of(f"{bench.name}/{name}/{build}")
+        log_dir = info["work"] / "logs"
+        log_dir.mkdir(parents=True, exist_ok=True)
+        log = log_dir / f"{name}.log"
+        if simulator == "verilator":
+            command = [info["binary"], "+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs]
+        else:
+            fields = {
+                "top": bench.top,
+                "seed": str(seed),
+                "cache": str(info["work"] / "cache"),
+                "defines": " ".join(self.define_words(info["defines"])),
+                "files": str(bench.files),
+                "dpi": self.team_dpi.format(lib=str(info["library"])[:-3]) if info.get("library") else "",
+                "plusargs": " ".join(shlex.quote(p) for p in plusargs),
+            }
+            command = shlex.split(self.team_run.format(**fields))
+        started = time.monotonic()
+        status, timed_out = self.run(command, log, self.args.timeout)
+        elapsed = time.monotonic() - started
+        text = log.read_text(errors="replace")
+        body = text.split("\n", 1)[1] if "\n" in text else ""
+        problems = []
+        if timed_out:
+            problems.append(f"time-out after {self.args.timeout} s")
+        elif status != 0:
+            problems.append(f"exit status {status}")
+        if not PASS_LINE.search(body):
+            problems.append("no TEST PASSED line")
+        bad = [line for line in body.splitlines() if FAIL_LINE.search(line)]
+        if bad:
+            problems.append(f"error line: {bad[0].strip()[:160]}")
+        detail = f"({elapsed:.1f} s)" if not problems else f"({'; '.join(problems)}; log {log.relative_to(ROOT)})"
+        self.report(label, not problems, detail)
+
+    def main(self):
+        self.builds = load_builds()
+        benches = []
+        for folder in sorted((ROOT / self.args.unit_dir).glob("*")):
+            if (folder / "tests.txt").exists():
+                benches.append(Testbench(folder, False))
+        if (ROOT / self.args.top_dir / "tests.txt").exists():
+            benches.append(Testbench(ROOT / self.args.top_dir, True))
+        if self.args.only:
+            benches = [b for b in benches if re.search(self.args.only, b.name)]
+
+        simulators_top = ["verilator"]
+        if self.args.team_sim:
+            if not self.team_run or not self.team_name:
+                print("ERROR: the team simulator's command is not set (TEAM_SIM_RUN)", flush=True)
+                return 1
+            simulators_top.append(self.team_name)
+
+        plan = {}
+        for bench in benches:
+            try:
+                tests = bench.tests()
+            except (OSError, ValueError) as error:
+                self.report(f"{bench.name}/tests.txt", False, str(error))
+                continue
+            for name, build, plusargs in tests:
+                if self.args.filter and not re.search(self.args.filter, f"{bench.name}/{name}"):
+                    continue
+                for simulator in simulators_top if bench.is_top else ["verilator"]:
+                    plan.setdefault((bench, build, simulator), []).append((name, plusargs))
+
+        jobs = self.args.jobs
+        threads = max(1, jobs // max(1, min(len(plan), jobs)))
+        with ThreadPoolExecutor(max_workers=jobs) as compile_pool, ThreadPoolExecutor(max_workers=jobs) as run_pool:
+            def compile_and_queue(bench, build, simulator, tests):
+                try:
+                    if build not in self.builds:
+                        raise RuntimeError(f"unknown build {build}")
+                    if simulator == "verilator" and shutil.which("verilator") is None:
+                        raise RuntimeError("verilator not found")
+                    info = self.compile(bench, build, simulator, threads)
+                except (OSError, RuntimeError, subprocess.SubprocessError) as error:
+                    for name, _ in tests:
+                        label = f"{bench.name}/{name}" + (f"@{build}" if build != DEFAULT_BUILD else "")
+                        self.report(f"{label} [{simulator}]", False, f"({error})")
+                    return []
+                return [
+                    run_pool.submit(self.run_test, bench, name, build, plusargs, simulator, info)
+                    for name, plusargs in tests
+                ]
+
+            compile_futures = [
+                compile_pool.submit(compile_and_queue, bench, build, simulator, tests)
+                for (bench, build, simulator), tests in plan.items()
+            ]
+            for future in compile_futures:
+                for run_future in future.result():
+                    run_future.result()
+
+        passed = sum(1 for _, ok in self.results if ok)
+        failed = len(self.results) - passed
+        if self.args.results:
+            path = Path(self.args.results)
+            path.parent.mkdir(parents=True, exist_ok=True)
+            path.write_text("".join(f"{'PASS' if ok else 'FAIL'} {name}\n" for name, ok in self.results))
+        if not self.args.no_summary:
+            print(f"{passed} passed, {failed} failed")
+        if not self.results:
+            print("ERROR: no test ran", flush=True)
+            return 1
+        return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=int, default=300, help="wall-clock seconds per test")
+    parser.add_argument("--compile-timeout", type=int, default=900)
+    parser.add_argument("--build-dir", default="build/sim")
+    parser.add_argument("--unit-dir", default="dv/unit", help="folder of the unit testbenches")
+    parser.add_argument("--top-dir", default="dv/tb", help="folder of the top-level testbench")
+    parser.add_argument("--only", help="regular expression on testbench names")
+    parser.add_argument("--filter", help="regular expression on testbench/test")
+    parser.add_argument("--team-sim", action="store_true", help="also run the top-level tests in the team simulator")
+    parser.add_argument("--results", help="write PASS/FAIL lines here")
+    parser.add_argument("--no-summary", action="store_true", help="leave out the closing count")
+    args = parser.parse_args()
+    sys.exit(Runner(args).main())
+
+
+if __name__ == "__main__":
+    main()
