@@ -1,0 +1,34 @@
+# OpenROAD flow settings for the detector on ASAP7
+# Run from a work folder: make -f $FLOW_HOME/Makefile DESIGN_CONFIG=<repo>/syn/config.mk
+DH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+# Build (2x2, 4x4, 8x8) and top; a unit can be laid out alone by its module name
+DH_BUILD ?= 4x4
+DH_TOP ?= dh_mimo_top
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(DH_TOP)
+export DESIGN_NICKNAME = dunhuang_$(DH_TOP)_$(DH_BUILD)
+
+export VERILOG_FILES = $(addprefix $(DH_ROOT)/,$(shell grep -v -e '^+' -e '^-' -e '^$$' $(DH_ROOT)/rtl/dh_mimo.f))
+export VERILOG_INCLUDE_DIRS = $(DH_ROOT)/rtl
+export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(shell grep '^+define+' $(DH_ROOT)/rtl/build_$(DH_BUILD).f))
+export SYNTH_HDL_FRONTEND = slang
+export SDC_FILE = $(DH_ROOT)/syn/constraints.sdc
+
+# Memory macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners, each with the macros' timing
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
