@@ -1,0 +1,4 @@
+`verilator_config
+// The shared packages hold every build's constants and the testbench's, so one build leaves some unread
+lint_off -rule UNUSEDPARAM -file "*rtl/dh_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/dh_reg_pkg.sv"
