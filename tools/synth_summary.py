@@ -30,9 +30,10 @@ if estimate is None:
 modules = []
 current = None
 for line in (out_dir / "cells_by_module.txt").read_text().splitlines():
-    match = re.match(r"^=== (\S+) ===$", line)
+    match = re.match(r"^=== (.+) ===$", line)
     if match:
-        current = {"name": match.group(1), "cells": None, "flops": 0, "macros": 0, "area": None}
+        name = "whole design" if match.group(1) == "design hierarchy" else match.group(1)
+        current = {"name": name, "cells": None, "flops": 0, "macros": 0, "area": None}
         modules.append(current)
         continue
     if current is None:
@@ -57,6 +58,7 @@ lines = [
     f"estimate after layout: {estimate}",
     f"cells {results['cells']}, registers {results['registers']}, area {results['area']} um2",
     "",
+    "Cells of each module without its instances, then of the whole design:",
     f"{'module':32} {'cells':>8} {'flops':>8} {'macros':>7} {'area um2':>10}",
 ]
 for module in modules:
