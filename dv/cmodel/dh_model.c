@@ -784,3 +784,11 @@ uint32_t dh_tlm_vec_err(void) { return tlm.vec_err; }
 uint32_t dh_tlm_protocol_errors(void) { return tlm.protocol_errors; }
 
 int dh_tlm_pending(void) { return tlm.count; }
+
+/* Record of a written tone in a bank, or null */
+const dh_rec_t *dh_tlm_record(int bank, int tone) {
+  if (bank < 0 || bank > 1 || tone < 0 || tone >= DH_N_TONES || !tlm.written[bank][tone]) {
+    return 0;
+  }
+  return &tlm.record[bank][tone];
+}

@@ -181,6 +181,7 @@ uint32_t dh_tlm_sets(void);
 uint32_t dh_tlm_vec_err(void);
 uint32_t dh_tlm_protocol_errors(void);
 int dh_tlm_pending(void);
+const dh_rec_t *dh_tlm_record(int bank, int tone);
 
 #ifdef __cplusplus
 }
