@@ -1,0 +1,115 @@
+Design review
+=============
+
+The plan was reviewed before design by reviewers who had no part in it and who were given only the
+requirements and the plan. They worked concrete cases through it and reported the faults they could show.
+A second review of the plan later added four cases (R-11 to R-14). The table keeps each finding, the fix
+that the specification now carries, and the test or run that covers it. "Planned" marks a covering test
+that does not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R-1
+     - Set stamps kept in SRAM alias. A full set A, then reset, then set B writing tones 0 to 255 into the
+       same bank with the same stamp lets a vector for tone 700 read A's stale record. At power-on a stamp
+       is X.
+     - high
+     - A written bit per tone and bank in resettable flops, cleared when a set starts loading into the bank.
+       Error vectors use an all-zero record.
+     - top test ``reset_mid_traffic`` (partial set after reset, vectors inside and outside it) and
+       ``errors_vector`` (vector before any set)
+   * - R-2
+     - After a reset of the block alone the upstream resumes at column 2 of tone 500, the beat counter
+       restarts, and tones are built from two real tones with their columns out of order.
+     - high
+     - Column index in ``s_chan_tuser_i``. Beats are discarded until column 0, and a tone whose columns
+       come out of order or whose tone index changes is dropped with a sticky bit.
+     - top tests ``errors_channel`` and ``reset_mid_traffic``
+   * - R-3
+     - Mixed modulations. Interference formed in grid units without the ratio of the two layers' scales is
+       off by sqrt(85) for QPSK over 256-QAM, and a saturated pre-estimate biases every lower layer.
+     - high
+     - Interference is cancelled with rho scaled by the ratio of the two grid factors, and only the
+       slicer's copy of the estimate is clamped (see also R-13).
+     - child generator unit test (every modulation pair), top test ``default_k12_mixed``; the comparison
+       with the floating-point model is planned
+   * - R-4
+     - An LLR of zero (y = 0, a zero column, ties, low SNR, clip written as 0) breaks the rule that each
+       LLR's sign gives the best path's bit.
+     - medium
+     - Magnitude limited to 1 to 31 with the best path's sign. CLIP accepts 1 to 31 only, PSLVERR
+       otherwise.
+     - sign assertion in the soft output and the sign check on every top-level beat; ``registers`` (clip 0)
+   * - R-5
+     - The root has one parent and 4 to 9 children, so a check for K paths per list fires on every QPSK
+       vector with K = 12.
+     - medium
+     - The invariant reads min(K, valid candidates) distinct valid paths in key order, then only invalid
+       entries.
+     - sorter unit test list checks; ``smoke_qpsk_k4`` and ``default_k12_mixed`` at the top
+   * - R-6
+     - QPSK with a weak layer: growth clamps at the edge and repeats points, so one path appears four times
+       and every LLR takes the clip.
+     - high
+     - An axis grows only while it is narrower than M levels.
+     - child generator unit test (QPSK, gain below T1, distinct children check)
+   * - R-7
+     - 16-QAM with e = (4.4, 1.9): both I ratios are zero, all four edge ratios are zero, and a fixed tie
+       order keeps a point at distance^2 10.4 and drops one at 3.2.
+     - medium
+     - In the all-removed fallback each axis keeps its own window with the larger ratio.
+     - child generator unit test at e = (4.4, +/-1.9) in every modulation
+   * - R-8
+     - Holding ``s_y_tready_o`` low from a set's TLAST until its last record is written, for the whole
+       preprocessor latency, was not bounded.
+     - medium
+     - Superseded by R-11: the input is no longer held for a set. The preprocessor latency is still bounded
+       so that a commit follows TLAST within 160 cycles.
+     - top tests ``bank_swap_in_flight`` and ``throughput_qpsk``
+   * - R-9
+     - The sorter is the largest logic, about 1,500 comparators per layer unfolded.
+     - medium
+     - Merge tree folded to 4, 2, 1 and 1 nodes, keys of 28 bits so a compare and a select fit a cycle.
+     - ``make synth`` reports the sorter's cells and its worst path
+   * - R-10
+     - Carrying every vector's full context through every stage costs about 83,000 flops, 7 in 8 of them
+       holding a bubble.
+     - medium
+     - Stages carry a valid bit and a slot number, and bulky fields sit in slot-indexed arrays.
+     - ``make synth`` reports flops per unit
+   * - R-11
+     - Every set commit stopped the vector input for about 144 cycles. With 1,024-tone sets back to back
+       the backlog grows by 18 vectors per set, because the input can never catch up at one vector per 8
+       cycles.
+     - high
+     - Vectors keep using the active bank while a set loads. The set becomes active in the cycle after its
+       last record is written, ``chan_commit_o`` marks that point, and every output beat carries its bank.
+     - top tests ``bank_swap_in_flight`` and ``throughput_qpsk`` (sets loading while vectors stream)
+   * - R-12
+     - The MMSE-augmented metric equals ||y - Hs||^2 + sigma^2 ||s||^2 plus a constant. With H = I,
+       sigma^2 = 0.1, 16-QAM and y = 2.1 grid units, ML picks level 3 but the augmented metric picks
+       level 1 and the LLR sign flips. A model of the same algorithm shares the error.
+     - high
+     - The soft output subtracts sigma^2 sum |s_i|^2 from each final path's metric before choosing the best
+       path and the counter-hypotheses. The tree keeps the augmented metric for pruning.
+     - soft output unit test against the model; the accuracy comparison with exhaustive ML is planned
+   * - R-13
+     - An unsaturated pre-estimate x_hat needs about 40 integer bits with a floored diagonal, because every
+       back-substitution step multiplies by 1/r_ii again, and cancelling it needs far wider multipliers.
+     - high
+     - The per-survivor estimate is formed directly as (z_i - sum r_ij s_j) / r_ii with rho = r_ij / r_ii,
+       never from x_hat. Only the root's pre-estimate is formed.
+     - top test ``corner_channels`` (zero column, equal columns, zero noise); child generator unit test
+   * - R-14
+     - The LLR polarity was not defined. An LDPC decoder expecting ln(P(0)/P(1)) would receive every LLR
+       inverted while all block tests pass.
+     - high
+     - A positive LLR means bit 0 (ln P(0)/P(1)), with a worked example in the interface specification.
+     - soft output unit test and the top-level scoreboard, both from the model written to that rule
