@@ -21,3 +21,7 @@ rtl/dh_kbest_sorter.sv
 rtl/dh_tree_layer.sv
 rtl/dh_soft_out.sv
 rtl/dh_mimo_top.sv
+rtl/dh_chan_scale.sv
+rtl/dh_chan_update.sv
+rtl/dh_divider.sv
+rtl/dh_isqrt.sv
