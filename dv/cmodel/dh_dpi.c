@@ -351,6 +351,37 @@ int dh_dpi_width(int which) {
   }
 }
 
+/* Unpack and pack again, for the testbench's check of the field layout: 0 record, 1 layer
+   parameters, 2 soft-output parameters, 3 list */
+void dh_dpi_roundtrip(int which, const svBitVecVal *in, svBitVecVal *out) {
+  dh_rec_t record;
+  dh_layer_param_t param;
+  dh_so_param_t so;
+  dh_list_t list;
+  cursor_t reading = reader(in);
+  cursor_t writing;
+  writer(out, 4096);
+  switch (which) {
+    case 0:
+      unpack_rec(in, &record);
+      pack_rec(out, &record);
+      break;
+    case 1:
+      unpack_layer_param(&reading, &param);
+      writing = writer(out, LAYER_PARAM_W);
+      pack_layer_param(&writing, &param);
+      break;
+    case 2:
+      unpack_so_param(in, &so);
+      pack_so_param(out, &so);
+      break;
+    default:
+      unpack_list(in, &list);
+      pack_list(out, &list);
+      break;
+  }
+}
+
 /* Unit level */
 void dh_dpi_preproc(const svBitVecVal *h, int nvar, svBitVecVal *rec) {
   dh_cplx_t matrix[DH_N_ANT][DH_N_ANT];

@@ -90,4 +90,11 @@ package dh_dpi_pkg;
   // 5 list, 6 children, 7 LLR data, 8 LLR keep
   import "DPI-C" function int dh_dpi_width(input int which);
 
+  // Unpack and pack again: 0 record, 1 layer parameters, 2 soft-output parameters, 3 list
+  import "DPI-C" function void dh_dpi_roundtrip(
+    input int which,
+    input bit [4095:0] in_bits,
+    output bit [4095:0] out_bits
+  );
+
 endpackage
