@@ -1,0 +1,596 @@
+// Rotation of a vector into the triangular domain and the per-layer search parameters
+`include "dh_assert.svh"
+
+// We keep y and the configuration by slot until the vector's channel record arrives, hold the record,
+// and then walk the layers one per cycle through one shared datapath: z = Q^H y, zt, the grid-scaled
+// ztg, the interference ratios rhog, the PED weight and the soft-output correction. Every step is timed
+// so that layer i lands in the output registers at the same depth, and the parameter set leaves in one
+// cycle after the last layer. Wide products are split in two halves over two stages.
+module dh_rotate_preest
+  import dh_pkg::*;
+(
+    input  logic                         clk_i,
+    // Only the assertions' disable condition samples the reset on the clock
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                         rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                         vec_valid_i,
+    input  logic            [SLOT_W-1:0] vec_slot_i,
+    input  dh_iq_t          [ N_ANT-1:0] vec_y_i,
+    input  dh_cfg_t                      vec_cfg_i,
+    input  logic                         rec_valid_i,
+    input  logic            [SLOT_W-1:0] rec_slot_i,
+    input  dh_chan_rec_t                 rec_i,
+    input  dh_err_e                      rec_err_i,
+    output logic                         param_valid_o,
+    output logic            [SLOT_W-1:0] param_slot_o,
+    output dh_layer_param_t [ N_ANT-1:0] layer_param_o,
+    output dh_so_param_t                 so_param_o
+);
+
+  // Taps: cycles after a layer's issue at which each step sees it
+  localparam int unsigned TapZProd = 0;
+  localparam int unsigned TapZRound = 2;
+  localparam int unsigned TapScale = 3;
+  localparam int unsigned TapRatio = 4;
+  localparam int unsigned TapGrid = 5;
+  localparam int unsigned TapWrite = 6;
+  localparam int unsigned NumTaps = TapWrite + 1;
+
+  // Cycles from rec_valid_i to param_valid_o
+  localparam int unsigned Latency = TapWrite + N_ANT + 1;
+
+  // z = Q^H y
+  localparam int unsigned ZProdW = 2 * Q_W;
+  localparam int unsigned ZAccW = ZProdW + ANT_W + 2;
+  localparam int unsigned ZHalfAnt = N_ANT / 2;
+
+  // Products with 1/r_ii, split into two halves of inv_r
+  localparam int unsigned InvLoW = INVR_W / 2;
+  localparam int unsigned InvHiW = INVR_W - InvLoW;
+  localparam int unsigned ZtPartW = Z_W + InvHiW + 1;
+  localparam int unsigned ZtFullW = Z_W + INVR_W + 1;
+  localparam int unsigned RhoPartW = RO_W + InvHiW + 1;
+  localparam int unsigned RhoFullW = RO_W + INVR_W + 1;
+
+  // Grid scale ka (16 bits) and ratio kr (18 bits), split into halves
+  localparam int unsigned KaW = 16;
+  localparam int unsigned KaLoW = KaW / 2;
+  localparam int unsigned KaHiW = KaW - KaLoW;
+  localparam int unsigned ZtgPartW = ZT_W + KaHiW + 1;
+  localparam int unsigned ZtgFullW = ZT_W + KaW + 1;
+  localparam int unsigned KrW = 18;
+  localparam int unsigned KrLoW = KrW / 2;
+  localparam int unsigned KrHiW = KrW - KrLoW;
+  localparam int unsigned RhogPartW = RHO_W + KrHiW + 1;
+  localparam int unsigned RhogFullW = RHO_W + KrW + 1;
+
+  // Weight r_ii^2 ia2 and correction nvar ia2, ia2 split into halves
+  localparam int unsigned Ia2W = 20;
+  localparam int unsigned Ia2LoW = Ia2W / 2;
+  localparam int unsigned Ia2HiW = Ia2W - Ia2LoW;
+  localparam int unsigned RdLoW = RD_W / 2;
+  localparam int unsigned RdHiW = RD_W - RdLoW;
+  localparam int unsigned SqPartW = RD_W + RdHiW;
+  localparam int unsigned SqW = 2 * RD_W;
+  localparam int unsigned WtPartW = SqW + Ia2HiW;
+  localparam int unsigned WtShift = 28;
+  localparam int unsigned WtLowW = WtShift + 2;
+  localparam int unsigned WtHighW = WtPartW + Ia2LoW - WtShift + 1;
+  localparam int unsigned CorrPartW = NVAR_W + Ia2HiW;
+  localparam int unsigned CorrFullW = NVAR_W + Ia2W + 1;
+  localparam int unsigned CorrShift = 16;
+
+  typedef logic [N_ANT-1:0][1:0] mod_vec_t;
+
+  // Saturation of the rounded products
+  function automatic logic signed [Z_W-1:0] sat_z(input logic signed [ZAccW-15:0] x);
+    if (x > (ZAccW - 14)'((1 << (Z_W - 1)) - 1)) return {1'b0, {(Z_W - 1) {1'b1}}};
+    if (x < -(ZAccW - 14)'(1 << (Z_W - 1))) return {1'b1, {(Z_W - 1) {1'b0}}};
+    return x[Z_W-1:0];
+  endfunction
+
+  function automatic logic signed [ZT_W-1:0] sat_zt(input logic signed [ZtFullW-17:0] x);
+    if (x > (ZtFullW - 16)'((1 << (ZT_W - 1)) - 1)) return {1'b0, {(ZT_W - 1) {1'b1}}};
+    if (x < -(ZtFullW - 16)'(1 << (ZT_W - 1))) return {1'b1, {(ZT_W - 1) {1'b0}}};
+    return x[ZT_W-1:0];
+  endfunction
+
+  function automatic logic signed [E_W-1:0] sat_ztg(input logic signed [ZtgFullW-17:0] x);
+    if (x > (ZtgFullW - 16)'((1 << (E_W - 1)) - 1)) return {1'b0, {(E_W - 1) {1'b1}}};
+    if (x < -(ZtgFullW - 16)'(1 << (E_W - 1))) return {1'b1, {(E_W - 1) {1'b0}}};
+    return x[E_W-1:0];
+  endfunction
+
+  function automatic logic signed [RHO_W-1:0] sat_rho(input logic signed [RhoFullW-17:0] x);
+    if (x > (RhoFullW - 16)'((1 << (RHO_W - 1)) - 1)) return {1'b0, {(RHO_W - 1) {1'b1}}};
+    if (x < -(RhoFullW - 16)'(1 << (RHO_W - 1))) return {1'b1, {(RHO_W - 1) {1'b0}}};
+    return x[RHO_W-1:0];
+  endfunction
+
+  function automatic logic signed [RHOG_W-1:0] sat_rhog(input logic signed [RhogFullW-15:0] x);
+    if (x > (RhogFullW - 14)'((1 << (RHOG_W - 1)) - 1)) return {1'b0, {(RHOG_W - 1) {1'b1}}};
+    if (x < -(RhogFullW - 14)'(1 << (RHOG_W - 1))) return {1'b1, {(RHOG_W - 1) {1'b0}}};
+    return x[RHOG_W-1:0];
+  endfunction
+
+  // Layer modulations: layer i carries stream perm[i]
+  function automatic mod_vec_t layer_mods(input logic [N_ANT-1:0][1:0] stream_mods,
+                                          input logic [N_ANT-1:0][ANT_W-1:0] perm);
+    mod_vec_t mods;
+    for (int i = 0; i < N_ANT; i++) begin
+      mods[i] = stream_mods[perm[i]];
+    end
+    return mods;
+  endfunction
+
+  // Vector store
+  dh_iq_t       [      N_ANT-1:0] y_mem         [LOCAL_SLOTS];
+  dh_cfg_t                        cfg_mem       [LOCAL_SLOTS];
+  logic         [LOCAL_SLOTS-1:0] pending_q;
+  logic         [LOCAL_SLOTS-1:0] pending_d;
+
+  // Held record
+  dh_chan_rec_t                   hold_rec_q;
+  dh_iq_t       [      N_ANT-1:0] hold_y_q;
+  dh_cfg_t                        hold_cfg_q;
+  dh_err_e                        hold_err_q;
+  logic         [     SLOT_W-1:0] hold_slot_q;
+  mod_vec_t                       hold_mods;
+  mod_vec_t                       late_mods_q;
+
+  // Layer sequence
+  logic         [    NumTaps-1:0] tap_valid_q;
+  logic         [      ANT_W-1:0] tap_layer_q   [    NumTaps];
+  logic                           issue_valid_d;
+  logic         [      ANT_W-1:0] issue_layer_d;
+
+  always_ff @(posedge clk_i) begin
+    if (vec_valid_i) begin
+      y_mem[vec_slot_i[LSLOT_W-1:0]]   <= vec_y_i;
+      cfg_mem[vec_slot_i[LSLOT_W-1:0]] <= vec_cfg_i;
+    end
+  end
+
+  always_comb begin
+    pending_d = pending_q;
+    if (rec_valid_i) begin
+      pending_d[rec_slot_i[LSLOT_W-1:0]] = 1'b0;
+    end
+    if (vec_valid_i) begin
+      pending_d[vec_slot_i[LSLOT_W-1:0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rec_valid_i) begin
+      hold_rec_q  <= rec_i;
+      hold_y_q    <= y_mem[rec_slot_i[LSLOT_W-1:0]];
+      hold_cfg_q  <= cfg_mem[rec_slot_i[LSLOT_W-1:0]];
+      hold_err_q  <= rec_err_i;
+      hold_slot_q <= rec_slot_i;
+    end
+  end
+
+  // The held record is replaced VEC_II cycles after it was taken at the earliest, so every tap that
+  // reads it directly must see the last layer by then. The grid step reads late_mods_q instead.
+  assign hold_mods = layer_mods(hold_cfg_q.modulation, hold_rec_q.perm);
+
+  always_ff @(posedge clk_i) begin
+    late_mods_q <= hold_mods;
+  end
+
+  // Issue layers 0 .. N_ANT-1 on consecutive cycles
+  always_comb begin
+    issue_valid_d = 1'b0;
+    issue_layer_d = '0;
+    if (rec_valid_i) begin
+      issue_valid_d = 1'b1;
+    end else if (tap_valid_q[0] && int'(tap_layer_q[0]) != N_ANT - 1) begin
+      issue_valid_d = 1'b1;
+      issue_layer_d = tap_layer_q[0] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q   <= '0;
+      tap_valid_q <= '0;
+      for (int t = 0; t < NumTaps; t++) begin
+        tap_layer_q[t] <= '0;
+      end
+    end else begin
+      pending_q      <= pending_d;
+      tap_valid_q    <= {tap_valid_q[NumTaps-2:0], issue_valid_d};
+      tap_layer_q[0] <= issue_layer_d;
+      for (int t = 1; t < NumTaps; t++) begin
+        tap_layer_q[t] <= tap_layer_q[t-1];
+      end
+    end
+  end
+
+  // z = Q^H y, zt = rnd(z inv_r), ztg = rnd(zt ka)
+
+  logic signed [ZProdW-1:0] z_ac_q[N_ANT];
+  logic signed [ZProdW-1:0] z_bd_q[N_ANT];
+  logic signed [ZProdW-1:0] z_ad_q[N_ANT];
+  logic signed [ZProdW-1:0] z_bc_q[N_ANT];
+  logic signed [ZAccW-1:0] z_half_re_q[2];
+  logic signed [ZAccW-1:0] z_half_im_q[2];
+  // Bits below each rounding point only feed the carry into the kept bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [ZAccW-1:0] z_sum_re;
+  logic signed [ZAccW-1:0] z_sum_im;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [Z_W-1:0] z_re_q;
+  logic signed [Z_W-1:0] z_im_q;
+
+  // Complex products
+  always_ff @(posedge clk_i) begin
+    for (int r = 0; r < N_ANT; r++) begin
+      dh_q_t  q;
+      dh_iq_t y;
+      q = hold_rec_q.qh[tap_layer_q[TapZProd]][r];
+      y = hold_y_q[r];
+      z_ac_q[r] <= ZProdW'(q.re) * ZProdW'(y.re);
+      z_bd_q[r] <= ZProdW'(q.im) * ZProdW'(y.im);
+      z_ad_q[r] <= ZProdW'(q.re) * ZProdW'(y.im);
+      z_bc_q[r] <= ZProdW'(q.im) * ZProdW'(y.re);
+    end
+  end
+
+  // Two half sums over the antennas
+  always_ff @(posedge clk_i) begin
+    for (int h = 0; h < 2; h++) begin
+      logic signed [ZAccW-1:0] acc_re;
+      logic signed [ZAccW-1:0] acc_im;
+      acc_re = '0;
+      acc_im = '0;
+      for (int r = h * ZHalfAnt; r < (h + 1) * ZHalfAnt; r++) begin
+        acc_re = acc_re + ZAccW'(z_ac_q[r]) - ZAccW'(z_bd_q[r]);
+        acc_im = acc_im + ZAccW'(z_ad_q[r]) + ZAccW'(z_bc_q[r]);
+      end
+      z_half_re_q[h] <= acc_re;
+      z_half_im_q[h] <= acc_im;
+    end
+  end
+
+  // Round
+  assign z_sum_re = z_half_re_q[0] + z_half_re_q[1] + ZAccW'(1 << 13);
+  assign z_sum_im = z_half_im_q[0] + z_half_im_q[1] + ZAccW'(1 << 13);
+
+  always_ff @(posedge clk_i) begin
+    z_re_q <= sat_z(z_sum_re[ZAccW-1:14]);
+    z_im_q <= sat_z(z_sum_im[ZAccW-1:14]);
+  end
+
+  // Scale by 1/r_ii
+  logic [INVR_W-1:0] scale_inv_r;
+  logic signed [ZtPartW-1:0] zt_lo_re_q;
+  logic signed [ZtPartW-1:0] zt_hi_re_q;
+  logic signed [ZtPartW-1:0] zt_lo_im_q;
+  logic signed [ZtPartW-1:0] zt_hi_im_q;
+  logic signed [ZtPartW-1:0] inv_lo_ext;
+  logic signed [ZtPartW-1:0] inv_hi_ext;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [ZtFullW-1:0] zt_full_re;
+  logic signed [ZtFullW-1:0] zt_full_im;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [ZT_W-1:0] zt_re_q;
+  logic signed [ZT_W-1:0] zt_im_q;
+
+  assign scale_inv_r = hold_rec_q.inv_r[tap_layer_q[TapScale]];
+  assign inv_lo_ext  = ZtPartW'({1'b0, scale_inv_r[InvLoW-1:0]});
+  assign inv_hi_ext  = ZtPartW'({1'b0, scale_inv_r[INVR_W-1:InvLoW]});
+
+  always_ff @(posedge clk_i) begin
+    zt_lo_re_q <= ZtPartW'(z_re_q) * inv_lo_ext;
+    zt_hi_re_q <= ZtPartW'(z_re_q) * inv_hi_ext;
+    zt_lo_im_q <= ZtPartW'(z_im_q) * inv_lo_ext;
+    zt_hi_im_q <= ZtPartW'(z_im_q) * inv_hi_ext;
+  end
+
+  assign zt_full_re = (ZtFullW'(zt_hi_re_q) <<< InvLoW) + ZtFullW'(zt_lo_re_q) + ZtFullW'(1 << 15);
+  assign zt_full_im = (ZtFullW'(zt_hi_im_q) <<< InvLoW) + ZtFullW'(zt_lo_im_q) + ZtFullW'(1 << 15);
+
+  always_ff @(posedge clk_i) begin
+    zt_re_q <= sat_zt(zt_full_re[ZtFullW-1:16]);
+    zt_im_q <= sat_zt(zt_full_im[ZtFullW-1:16]);
+  end
+
+  // Scale to the layer's grid
+  logic [KaW-1:0] grid_ka;
+  logic signed [ZtgPartW-1:0] ka_lo_ext;
+  logic signed [ZtgPartW-1:0] ka_hi_ext;
+  logic signed [ZtgPartW-1:0] ztg_lo_re_q;
+  logic signed [ZtgPartW-1:0] ztg_hi_re_q;
+  logic signed [ZtgPartW-1:0] ztg_lo_im_q;
+  logic signed [ZtgPartW-1:0] ztg_hi_im_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [ZtgFullW-1:0] ztg_full_re;
+  logic signed [ZtgFullW-1:0] ztg_full_im;
+  /* verilator lint_on UNUSEDSIGNAL */
+  dh_cplx_e_t ztg_d;
+
+  assign grid_ka   = grid_scale(dh_mod_e'(late_mods_q[tap_layer_q[TapGrid]]));
+  assign ka_lo_ext = ZtgPartW'({1'b0, grid_ka[KaLoW-1:0]});
+  assign ka_hi_ext = ZtgPartW'({1'b0, grid_ka[KaW-1:KaLoW]});
+
+  always_ff @(posedge clk_i) begin
+    ztg_lo_re_q <= ZtgPartW'(zt_re_q) * ka_lo_ext;
+    ztg_hi_re_q <= ZtgPartW'(zt_re_q) * ka_hi_ext;
+    ztg_lo_im_q <= ZtgPartW'(zt_im_q) * ka_lo_ext;
+    ztg_hi_im_q <= ZtgPartW'(zt_im_q) * ka_hi_ext;
+  end
+
+  assign ztg_full_re = (ZtgFullW'(ztg_hi_re_q) <<< KaLoW) + ZtgFullW'(ztg_lo_re_q) + ZtgFullW'(1 << 15);
+  assign ztg_full_im = (ZtgFullW'(ztg_hi_im_q) <<< KaLoW) + ZtgFullW'(ztg_lo_im_q) + ZtgFullW'(1 << 15);
+  assign ztg_d.re = sat_ztg(ztg_full_re[ZtgFullW-1:16]);
+  assign ztg_d.im = sat_ztg(ztg_full_im[ZtgFullW-1:16]);
+
+  // rho = rnd(r_off inv_r), rhog = rnd(rho kr); lane k holds j = i + 1 + k, zero past the last layer
+
+  dh_roff_t [N_ANT-2:0] ratio_roff;
+  logic signed [RhoPartW-1:0] rinv_lo_ext;
+  logic signed [RhoPartW-1:0] rinv_hi_ext;
+  logic signed [RhoPartW-1:0] rho_lo_re_q[N_ANT-1];
+  logic signed [RhoPartW-1:0] rho_hi_re_q[N_ANT-1];
+  logic signed [RhoPartW-1:0] rho_lo_im_q[N_ANT-1];
+  logic signed [RhoPartW-1:0] rho_hi_im_q[N_ANT-1];
+  logic signed [RHO_W-1:0] rho_re_q[N_ANT-1];
+  logic signed [RHO_W-1:0] rho_im_q[N_ANT-1];
+  logic signed [RhogPartW-1:0] rhog_lo_re_q[N_ANT-1];
+  logic signed [RhogPartW-1:0] rhog_hi_re_q[N_ANT-1];
+  logic signed [RhogPartW-1:0] rhog_lo_im_q[N_ANT-1];
+  logic signed [RhogPartW-1:0] rhog_hi_im_q[N_ANT-1];
+  dh_rhog_t [N_ANT-2:0] rhog_d;
+
+  always_comb begin
+    ratio_roff = '0;
+    for (int li = 0; li < N_ANT; li++) begin
+      if (int'(tap_layer_q[TapScale]) == li) begin
+        for (int k = 0; li + 1 + k < N_ANT; k++) begin
+          ratio_roff[k] = hold_rec_q.r_off[tri_index(li, li+1+k)];
+        end
+      end
+    end
+  end
+
+  assign rinv_lo_ext = RhoPartW'({1'b0, scale_inv_r[InvLoW-1:0]});
+  assign rinv_hi_ext = RhoPartW'({1'b0, scale_inv_r[INVR_W-1:InvLoW]});
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < N_ANT - 1; k++) begin
+      rho_lo_re_q[k] <= RhoPartW'(ratio_roff[k].re) * rinv_lo_ext;
+      rho_hi_re_q[k] <= RhoPartW'(ratio_roff[k].re) * rinv_hi_ext;
+      rho_lo_im_q[k] <= RhoPartW'(ratio_roff[k].im) * rinv_lo_ext;
+      rho_hi_im_q[k] <= RhoPartW'(ratio_roff[k].im) * rinv_hi_ext;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < N_ANT - 1; k++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic signed [RhoFullW-1:0] full_re;
+      logic signed [RhoFullW-1:0] full_im;
+      /* verilator lint_on UNUSEDSIGNAL */
+      full_re = (RhoFullW'(rho_hi_re_q[k]) <<< InvLoW) + RhoFullW'(rho_lo_re_q[k])
+          + RhoFullW'(1 << 15);
+      full_im = (RhoFullW'(rho_hi_im_q[k]) <<< InvLoW) + RhoFullW'(rho_lo_im_q[k])
+          + RhoFullW'(1 << 15);
+      rho_re_q[k] <= sat_rho(full_re[RhoFullW-1:16]);
+      rho_im_q[k] <= sat_rho(full_im[RhoFullW-1:16]);
+    end
+  end
+
+  // Ratio of grid factors between layer i and layer j
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < N_ANT - 1; k++) begin
+      logic [KrW-1:0] kr;
+      logic signed [RhogPartW-1:0] kr_lo_ext;
+      logic signed [RhogPartW-1:0] kr_hi_ext;
+      kr = '0;
+      for (int li = 0; li + 1 + k < N_ANT; li++) begin
+        if (int'(tap_layer_q[TapGrid]) == li) begin
+          kr = scale_ratio(dh_mod_e'(late_mods_q[li]), dh_mod_e'(late_mods_q[li+1+k]));
+        end
+      end
+      kr_lo_ext = RhogPartW'({1'b0, kr[KrLoW-1:0]});
+      kr_hi_ext = RhogPartW'({1'b0, kr[KrW-1:KrLoW]});
+      rhog_lo_re_q[k] <= RhogPartW'(rho_re_q[k]) * kr_lo_ext;
+      rhog_hi_re_q[k] <= RhogPartW'(rho_re_q[k]) * kr_hi_ext;
+      rhog_lo_im_q[k] <= RhogPartW'(rho_im_q[k]) * kr_lo_ext;
+      rhog_hi_im_q[k] <= RhogPartW'(rho_im_q[k]) * kr_hi_ext;
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < N_ANT - 1; k++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic signed [RhogFullW-1:0] full_re;
+      logic signed [RhogFullW-1:0] full_im;
+      /* verilator lint_on UNUSEDSIGNAL */
+      full_re = (RhogFullW'(rhog_hi_re_q[k]) <<< KrLoW) + RhogFullW'(rhog_lo_re_q[k])
+          + RhogFullW'(1 << 13);
+      full_im = (RhogFullW'(rhog_hi_im_q[k]) <<< KrLoW) + RhogFullW'(rhog_lo_im_q[k])
+          + RhogFullW'(1 << 13);
+      rhog_d[k].re = sat_rhog(full_re[RhogFullW-1:14]);
+      rhog_d[k].im = sat_rhog(full_im[RhogFullW-1:14]);
+    end
+  end
+
+  // weight = usat(rnd(r_diag^2 ia2, 28), 24), corr = usat(rnd(nvar ia2, 16), 20)
+
+  logic [RD_W-1:0] square_rdiag;
+  logic [SqPartW-1:0] sq_lo_q;
+  logic [SqPartW-1:0] sq_hi_q;
+  logic [SqW-1:0] sq_q;
+  logic [Ia2W-1:0] ratio_ia2;
+  logic [WtPartW-1:0] wt_lo_q;
+  logic [WtPartW-1:0] wt_hi_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [WtLowW-1:0] wt_low;
+  logic [CorrFullW-1:0] corr_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0] wt_carry_q;
+  logic [WtPartW-WtShift-1:0] wt_lo_top_q;
+  logic [WtPartW+Ia2LoW-WtShift-1:0] wt_hi_top_q;
+  logic [WtHighW-1:0] wt_high;
+  logic [WT_W-1:0] weight_d;
+  logic [CorrPartW-1:0] corr_lo_q;
+  logic [CorrPartW-1:0] corr_hi_q;
+  logic [CorrFullW-CorrShift-1:0] corr_rounded;
+  logic [CORR_W-1:0] corr_q;
+
+  assign square_rdiag = hold_rec_q.r_diag[tap_layer_q[TapZRound]];
+
+  always_ff @(posedge clk_i) begin
+    sq_lo_q <= SqPartW'(square_rdiag) * SqPartW'(square_rdiag[RdLoW-1:0]);
+    sq_hi_q <= SqPartW'(square_rdiag) * SqPartW'(square_rdiag[RD_W-1:RdLoW]);
+  end
+
+  always_ff @(posedge clk_i) begin
+    sq_q <= (SqW'(sq_hi_q) << RdLoW) + SqW'(sq_lo_q);
+  end
+
+  assign ratio_ia2 = inv_energy(dh_mod_e'(hold_mods[tap_layer_q[TapRatio]]));
+
+  always_ff @(posedge clk_i) begin
+    wt_lo_q <= WtPartW'(sq_q) * WtPartW'(ratio_ia2[Ia2LoW-1:0]);
+    wt_hi_q <= WtPartW'(sq_q) * WtPartW'(ratio_ia2[Ia2W-1:Ia2LoW]);
+  end
+
+  // The 56-bit sum is split at the rounding point over two stages
+  assign wt_low = WtLowW'(wt_lo_q[WtShift-1:0]) + WtLowW'({wt_hi_q[WtShift-Ia2LoW-1:0], Ia2LoW'(0)})
+      + WtLowW'(1 << (WtShift - 1));
+
+  always_ff @(posedge clk_i) begin
+    wt_carry_q  <= wt_low[WtShift+:2];
+    wt_lo_top_q <= wt_lo_q[WtPartW-1:WtShift];
+    wt_hi_top_q <= wt_hi_q[WtPartW-1:WtShift-Ia2LoW];
+  end
+
+  assign wt_high  = WtHighW'(wt_hi_top_q) + WtHighW'(wt_lo_top_q) + WtHighW'(wt_carry_q);
+  assign weight_d = (wt_high > WtHighW'({WT_W{1'b1}})) ? {WT_W{1'b1}} : wt_high[WT_W-1:0];
+
+  always_ff @(posedge clk_i) begin
+    corr_lo_q <= CorrPartW'(hold_rec_q.nvar) * CorrPartW'(ratio_ia2[Ia2LoW-1:0]);
+    corr_hi_q <= CorrPartW'(hold_rec_q.nvar) * CorrPartW'(ratio_ia2[Ia2W-1:Ia2LoW]);
+  end
+
+  assign corr_full = (CorrFullW'(corr_hi_q) << Ia2LoW) + CorrFullW'(corr_lo_q)
+      + CorrFullW'(1 << (CorrShift - 1));
+  assign corr_rounded = corr_full[CorrFullW-1:CorrShift];
+
+  always_ff @(posedge clk_i) begin
+    corr_q <= (corr_rounded > (CorrFullW - CorrShift)'({CORR_W{1'b1}})) ? {CORR_W{1'b1}}
+        : corr_rounded[CORR_W-1:0];
+  end
+
+  // Output registers: layer fields as each layer arrives, vector fields with layer 0
+
+  dh_layer_param_t [N_ANT-1:0] layer_param_q;
+  dh_so_param_t so_param_q;
+  logic [SLOT_W-1:0] param_slot_q;
+  logic param_valid_q;
+  logic write_layer;
+  logic write_vector;
+  logic [ANT_W-1:0] write_index;
+
+  assign write_layer  = tap_valid_q[TapWrite];
+  assign write_index  = tap_layer_q[TapWrite];
+  assign write_vector = write_layer && write_index == '0;
+
+  always_ff @(posedge clk_i) begin
+    if (write_layer) begin
+      layer_param_q[write_index].ztg    <= ztg_d;
+      layer_param_q[write_index].rhog   <= rhog_d;
+      layer_param_q[write_index].weight <= weight_d;
+      so_param_q.corr[write_index]      <= corr_q;
+    end
+    if (write_vector) begin
+      for (int i = 0; i < N_ANT; i++) begin
+        layer_param_q[i].k          <= hold_cfg_q.k;
+        layer_param_q[i].t1         <= hold_cfg_q.t1;
+        layer_param_q[i].t2         <= hold_cfg_q.t2;
+        layer_param_q[i].tb         <= hold_cfg_q.tb;
+        layer_param_q[i].modulation <= dh_mod_e'(hold_mods[i]);
+        layer_param_q[i].gain       <= hold_rec_q.gain[i];
+      end
+      so_param_q.err        <= hold_err_q;
+      so_param_q.clip       <= hold_cfg_q.clip;
+      so_param_q.inv_nvar   <= hold_rec_q.inv_nvar;
+      so_param_q.modulation <= hold_cfg_q.modulation;
+      so_param_q.perm       <= hold_rec_q.perm;
+      param_slot_q          <= hold_slot_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      param_valid_q <= 1'b0;
+    end else begin
+      param_valid_q <= write_layer && int'(write_index) == N_ANT - 1;
+    end
+  end
+
+  assign param_valid_o = param_valid_q;
+  assign param_slot_o  = param_slot_q;
+  assign layer_param_o = layer_param_q;
+  assign so_param_o    = so_param_q;
+
+  // Checks
+
+  // The last read of the held record (tap TapRatio, last layer) must come before it can be replaced
+  if (1 + TapRatio + N_ANT - 1 > VEC_II || 1 + TapWrite > VEC_II) begin : gen_schedule_check
+    $error("dh_rotate_preest: the layer schedule does not fit in VEC_II cycles");
+  end
+
+`ifndef SYNTHESIS
+  // Slot that filled each store entry
+  logic [SLOT_W-1:0] vec_slot_mem[LOCAL_SLOTS];
+
+  always_ff @(posedge clk_i) begin
+    if (vec_valid_i) begin
+      vec_slot_mem[vec_slot_i[LSLOT_W-1:0]] <= vec_slot_i;
+    end
+  end
+
+  // Records in flight, to check the fixed latency
+  logic [Latency-1:0] rec_pipe_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_pipe_q <= '0;
+    end else begin
+      rec_pipe_q <= {rec_pipe_q[Latency-2:0], rec_valid_i};
+    end
+  end
+
+  // Cycles since the last record, saturating at VEC_II
+  logic [$clog2(VEC_II+1)-1:0] rec_gap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_gap_q <= ($clog2(VEC_II + 1))'(VEC_II);
+    end else if (rec_valid_i) begin
+      rec_gap_q <= ($clog2(VEC_II + 1))'(1);
+    end else if (int'(rec_gap_q) < VEC_II) begin
+      rec_gap_q <= rec_gap_q + 1'b1;
+    end
+  end
+`endif
+
+  `DH_ASSERT(RecordSpacing_A, rec_valid_i |-> int'(rec_gap_q) >= VEC_II)
+  `DH_ASSERT(RecordHasVector_A, rec_valid_i |-> pending_q[rec_slot_i[LSLOT_W-1:0]])
+  `DH_ASSERT(VectorSlotFree_A, vec_valid_i |-> !pending_q[vec_slot_i[LSLOT_W-1:0]])
+  `DH_ASSERT(ErrorRecordZero_A, rec_valid_i && rec_err_i != DH_ERR_NONE |-> rec_i == '0)
+  `DH_ASSERT(FixedLatency_A, param_valid_o == rec_pipe_q[Latency-1])
+  `DH_ASSERT(RecordSlotMatches_A,
+             rec_valid_i |-> vec_slot_mem[rec_slot_i[LSLOT_W-1:0]] == rec_slot_i)
+  `DH_ASSERT_KNOWN(ParamValidKnown_A, param_valid_o)
+  `DH_ASSERT_KNOWN(ParamKnown_A, param_valid_o ? {param_slot_o, layer_param_o, so_param_o} : '0)
+  `DH_COVER(ErrorVector_C, param_valid_o && so_param_o.err != DH_ERR_NONE)
+  `DH_COVER(BackToBack_C, rec_valid_i && int'(rec_gap_q) == VEC_II)
+
+endmodule
