@@ -496,6 +496,19 @@ int dh_dpi_status_events(void) { return dh_tlm_status_events(); }
 
 int dh_dpi_tones_dropped(void) { return (int)dh_tlm_tones_dropped(); }
 
+int dh_dpi_counter(int which) {
+  switch (which) {
+    case 0: return (int)dh_tlm_vec_in();
+    case 1: return (int)dh_tlm_vec_err();
+    case 2: return (int)dh_tlm_sets();
+    case 3: return (int)dh_tlm_tones_dropped();
+    case 4: return dh_tlm_pending();
+    default: return (int)dh_tlm_protocol_errors();
+  }
+}
+
+int dh_dpi_bank_state(void) { return dh_tlm_bank_state(); }
+
 #ifdef __cplusplus
 }
 #endif

@@ -86,6 +86,13 @@ package dh_dpi_pkg;
 
   import "DPI-C" function int dh_dpi_tones_dropped();
 
+  // Counters: 0 VEC_IN, 1 VEC_ERR, 2 SETS, 3 TONES_DROPPED, 4 expected beats pending,
+  // 5 calls out of protocol order (a channel beat while a commit is pending, a commit with no set)
+  import "DPI-C" function int dh_dpi_counter(input int which);
+
+  // BANK_STATE as the model sees it
+  import "DPI-C" function int dh_dpi_bank_state();
+
   // Widths seen by the C side: 0 record, 1 cfg, 2 layer param, 3 soft-output param, 4 survivor,
   // 5 list, 6 children, 7 LLR data, 8 LLR keep
   import "DPI-C" function int dh_dpi_width(input int which);

@@ -606,6 +606,17 @@ static struct {
 } tlm;
 
 static int tlm_ready;
+static int tlm_quiet;
+
+/* Calls out of protocol order are counted and reported, so a log check catches them */
+static void report(const char *message) {
+  tlm.protocol_errors++;
+  if (!tlm_quiet) {
+    fprintf(stderr, "dh_model: ERROR: %s\n", message);
+  }
+}
+
+void dh_tlm_quiet(int quiet) { tlm_quiet = quiet; }
 
 void dh_tlm_reset(void) {
   tlm_ready = 1;
@@ -649,8 +660,7 @@ void dh_tlm_chan_beat(const dh_cplx_t column[DH_N_ANT], uint32_t tuser, int tlas
 
   tlm_start();
   if (tlm.commit_pending) {
-    fprintf(stderr, "dh_model: channel beat accepted while a commit is pending\n");
-    tlm.protocol_errors++;
+    report("a channel beat was accepted while a commit is pending");
     return;
   }
 
@@ -710,8 +720,7 @@ void dh_tlm_chan_beat(const dh_cplx_t column[DH_N_ANT], uint32_t tuser, int tlas
 void dh_tlm_commit(void) {
   tlm_start();
   if (!tlm.commit_pending) {
-    fprintf(stderr, "dh_model: commit without a pending set\n");
-    tlm.protocol_errors++;
+    report("a commit came with no set pending");
     return;
   }
   tlm.commit_pending = 0;
@@ -747,8 +756,7 @@ void dh_tlm_vector(const dh_cplx_t y[DH_N_ANT], uint32_t tuser, int tlast, const
   }
 
   if (tlm.count == DH_QUEUE_DEPTH) {
-    fprintf(stderr, "dh_model: expected-beat queue overflow\n");
-    tlm.protocol_errors++;
+    report("the expected-beat queue overflowed");
     return;
   }
   beat = &tlm.queue[(tlm.head + tlm.count) % DH_QUEUE_DEPTH];
@@ -782,6 +790,15 @@ uint32_t dh_tlm_sets(void) { return tlm.sets; }
 uint32_t dh_tlm_vec_err(void) { return tlm.vec_err; }
 
 uint32_t dh_tlm_protocol_errors(void) { return tlm.protocol_errors; }
+
+uint32_t dh_tlm_vec_in(void) { return tlm.vec_in; }
+
+/* BANK_STATE: a set counts as loading from its first beat until its TLAST beat, and a commit as
+   pending from the TLAST beat until the commit. */
+int dh_tlm_bank_state(void) {
+  tlm_start();
+  return tlm.active_bank | (tlm.set_active << 1) | (tlm.loading << 2) | (tlm.commit_pending << 3);
+}
 
 int dh_tlm_pending(void) { return tlm.count; }
 

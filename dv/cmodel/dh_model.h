@@ -180,6 +180,9 @@ uint32_t dh_tlm_tones_dropped(void);
 uint32_t dh_tlm_sets(void);
 uint32_t dh_tlm_vec_err(void);
 uint32_t dh_tlm_protocol_errors(void);
+uint32_t dh_tlm_vec_in(void);
+int dh_tlm_bank_state(void);
+void dh_tlm_quiet(int quiet);
 int dh_tlm_pending(void);
 const dh_rec_t *dh_tlm_record(int bank, int tone);
 

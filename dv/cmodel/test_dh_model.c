@@ -748,6 +748,7 @@ static void test_transactions(void) {
 
   dh_tlm_reset();
   check("reset pending", dh_tlm_pending(), 0);
+  check("reset bank state", dh_tlm_bank_state(), 1);
   check("reset expect", dh_tlm_expect(&beat), 0);
 
   /* vector before any set: code 1, active bank 1 after reset */
@@ -768,12 +769,14 @@ static void test_transactions(void) {
   send_tone((const dh_cplx_t(*)[DH_N_ANT])h, 3, 100, 0);
   send_tone((const dh_cplx_t(*)[DH_N_ANT])h, 3, 200, 1);
   check("set events before commit", dh_tlm_status_events(), 0);
+  check("bank state commit pending", dh_tlm_bank_state(), 0x9);
   dh_tlm_vector(y, (tag << 12) | 5, 0, &cfg);
   dh_tlm_expect(&beat);
   check("vector before commit", beat.tuser >> 29, DH_ERR_NO_SET);
   dh_tlm_commit();
   check("commit event", dh_tlm_status_events(), DH_ST_VEC_NO_SET | DH_ST_SET_COMMIT);
   check("sets", dh_tlm_sets(), 1);
+  check("bank state after commit", dh_tlm_bank_state(), 0x2);
   check("written tone 3 nvar", dh_tlm_record(0, 3) ? dh_tlm_record(0, 3)->nvar : -1, 200);
   check("written tone 5 nvar", dh_tlm_record(0, 5) ? dh_tlm_record(0, 5)->nvar : -1, 1638);
   check("unwritten tone 4", dh_tlm_record(0, 4) == 0, 1);
@@ -802,6 +805,7 @@ static void test_transactions(void) {
   check("tone tlast", beat.tlast, 1);
   check("vector error events", dh_tlm_status_events(), DH_ST_VEC_UNWRITTEN | DH_ST_VEC_TONE);
   check("vec_err", dh_tlm_vec_err(), 5);
+  check("vec_in", dh_tlm_vec_in(), 6);
 
   /* second set into bank 1 with channel errors; bank 1 starts with no written bits */
   {
@@ -811,6 +815,7 @@ static void test_transactions(void) {
     dh_tlm_chan_beat(col, (1u << 12) | 5, 0);
     check("align event", dh_tlm_status_events(), DH_ST_CHAN_ALIGN);
     check("align drops no tone", dh_tlm_tones_dropped(), 0);
+    check("bank state loading", dh_tlm_bank_state(), 0x6);
     /* column order: 0 then 2 drops the tone, and the column-2 beat is discarded */
     dh_tlm_chan_beat(col, 6, 0);
     dh_tlm_chan_beat(col, (2u << 12) | 6, 0);
@@ -854,6 +859,7 @@ static void test_transactions(void) {
   dh_tlm_expect(&beat);
   check("new bank written", beat.tuser >> 28, 1);
   check("sets after second", dh_tlm_sets(), 2);
+  check("bank state second", dh_tlm_bank_state(), 0x3);
 
   /* third set into bank 0 clears its written bits at the first beat */
   {
@@ -879,6 +885,15 @@ static void test_transactions(void) {
   dh_tlm_expect(&beat);
   check("reset no set", beat.tuser >> 28, (DH_ERR_NO_SET << 1) | 1);
   check("no protocol errors", dh_tlm_protocol_errors(), 0);
+
+  /* out of protocol order: a commit with no set, a beat while a commit is pending */
+  dh_tlm_quiet(1);
+  dh_tlm_commit();
+  check("commit with no set", dh_tlm_protocol_errors(), 1);
+  send_tone((const dh_cplx_t(*)[DH_N_ANT])h, 1, 1638, 1);
+  dh_tlm_chan_beat(h[0], 2, 0);
+  check("beat while pending", dh_tlm_protocol_errors(), 2);
+  check("beat while pending dropped nothing", dh_tlm_tones_dropped(), 0);
 }
 
 int main(void) {

@@ -323,8 +323,10 @@ module tb_cmodel;
     for (int c = 0; c < N_ANT; c++) begin
       dh_dpi_chan_beat(columns[c], {16'd1638, 3'(c), 12'd5}, (c == TOP) ? 1 : 0);
     end
+    check("bank state pending", dh_dpi_bank_state(), 32'h9);
     dh_dpi_commit();
     check("commit event", dh_dpi_status_events(), 32'h80);
+    check("bank state active", dh_dpi_bank_state(), 32'h2);
 
     dh_dpi_vector('0, {16'h0042, 12'd5}, 0, default_cfg());
     found = dh_dpi_expect(data, keep, tuser, tlast);
@@ -344,6 +346,10 @@ module tb_cmodel;
     check("tones dropped", dh_dpi_tones_dropped(), 1);
     found = dh_dpi_expect(data, keep, tuser, tlast);
     check("nothing pending", found, 0);
+    check("vectors in", dh_dpi_counter(0), 2);
+    check("vectors with error", dh_dpi_counter(1), 1);
+    check("sets", dh_dpi_counter(2), 1);
+    check("protocol order", dh_dpi_counter(5), 0);
   endtask
 
   // Random fields through unpack and pack
