@@ -1,4 +1,5 @@
 /* DPI-C wrappers: packing of the dh_pkg types and the exported model functions */
+#include <stdio.h>
 #include <string.h>
 
 #include "dh_model.h"
@@ -417,6 +418,11 @@ void dh_dpi_child_gen(const svBitVecVal *param, int layer, int rank, const svBit
   dh_children_t ch;
   cursor_t pc = reader(param);
   cursor_t sc = reader(surv);
+  if (layer < 0 || layer >= DH_N_ANT) {
+    fprintf(stderr, "dh_dpi: ERROR: layer %d out of range\n", layer);
+    writer(children, CHILDREN_W);
+    return;
+  }
   unpack_layer_param(&pc, &p);
   unpack_surv(&sc, &s);
   dh_child_gen(&p, layer, rank & 15, &s, &ch);
@@ -428,6 +434,11 @@ void dh_dpi_layer(const svBitVecVal *param, int layer, const svBitVecVal *list_i
   dh_layer_param_t p;
   dh_list_t in, out;
   cursor_t pc = reader(param);
+  if (layer < 0 || layer >= DH_N_ANT) {
+    fprintf(stderr, "dh_dpi: ERROR: layer %d out of range\n", layer);
+    writer(list_out, LIST_W);
+    return;
+  }
   unpack_layer_param(&pc, &p);
   unpack_list(list_in, &in);
   dh_layer(&p, layer, &in, &out);
