@@ -189,7 +189,8 @@ The ordering point is the commit of a set, signalled by ``chan_commit_o``:
    up.
 3. A vector accepted in a cycle where ``chan_commit_o`` is high, or later, uses the new set. A vector
    accepted before that cycle uses the previous set. Every output beat carries the bank it used in
-   ``m_llr_tuser[28]``.
+   ``m_llr_tuser_o[28]``, which is the active bank at acceptance (bank 1 after reset, so the first set
+   loads into bank 0).
 4. ``s_chan_tready_o`` is low from the TLAST beat until the commit, and after the commit for as long as any
    accepted vector tagged with the bank that the next set would overwrite has not yet read the store (at
    most 8 cycles).
@@ -223,9 +224,10 @@ the rest of the set unchanged. The set commits as normal.
    * - a complete tone with tone index ``N_TONES`` or more
      - tone dropped
      - CHAN_TONE
-   * - TLAST on a beat that is not the last column of a tone
+   * - TLAST on a beat that does not complete a tone, including a beat discarded while waiting for
+       column 0
      - tone (if any) dropped, and the set ends
-     - CHAN_TLAST
+     - CHAN_TLAST (and CHAN_ALIGN for a discarded beat)
 
 Vector errors
 -------------
@@ -344,7 +346,8 @@ whole register. A write to an unmapped or read-only address, and a write of an i
      - BANK_STATE
      - RO
      - 0x1
-     - [0] active bank, [1] a set is active, [2] a set is loading, [3] a commit is pending
+     - [0] active bank, [1] a set is active, [2] a set is loading (first beat to TLAST beat), [3] a
+       commit is pending (TLAST beat to commit)
    * - 0x040
      - VEC_IN
      - RO
