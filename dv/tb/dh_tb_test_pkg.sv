@@ -1,0 +1,665 @@
+// Top-level tests, selected by name
+package dh_tb_test_pkg;
+
+  import dh_pkg::*;
+  import dh_reg_pkg::*;
+  import dh_dpi_pkg::*;
+  import dh_tb_pkg::*;
+  import dh_tb_scoreboard_pkg::*;
+  import dh_tb_env_pkg::*;
+
+  class dh_tb_tests extends dh_tb_env;
+
+    function new(virtual dh_tb_ctrl_if ctrl, virtual dh_tb_stream_if y_vif,
+                 virtual dh_tb_stream_if chan_vif, virtual dh_tb_llr_if llr_vif,
+                 virtual dh_tb_apb_if apb_vif);
+      super.new(ctrl, y_vif, chan_vif, llr_vif, apb_vif);
+    endfunction
+
+    function int unsigned k_small();
+      return (K_MAX < 4) ? K_MAX : 4;
+    endfunction
+
+    function int unsigned k_full();
+      return (K_MAX < 12) ? K_MAX : 12;
+    endfunction
+
+    task run(string name);
+      case (name)
+        "smoke_qpsk_k4": smoke_qpsk_k4();
+        "qpsk_k4_backpressure": qpsk_k4_backpressure();
+        "throughput_qpsk": throughput_qpsk();
+        "default_k12_mixed": default_k12_mixed();
+        "bank_swap_in_flight": bank_swap_in_flight();
+        "errors_vector": errors_vector();
+        "errors_channel": errors_channel();
+        "reset_mid_traffic": reset_mid_traffic();
+        "registers": registers();
+        "corner_channels": corner_channels();
+        default: $fatal(1, "unknown test '%s'", name);
+      endcase
+      finish();
+    endtask
+
+    task smoke_qpsk_k4();
+      power_on();
+      configure(k_small(), uniform_modulation(0));
+      queue_set(0, 4);
+      wait_commits(1);
+      queue_vectors(8, 0, 4);
+      drain();
+      check_counters();
+      sb.check(sb.vec_out == 8 && sb.err_seen[0] == 8,
+               $sformatf("%0d beats, %0d without error, expected 8 and 8", sb.vec_out, sb.err_seen[0]));
+      check_status(8'h80);
+    endtask
+
+    task qpsk_k4_backpressure();
+      power_on();
+      configure(k_small(), uniform_modulation(0));
+      y_drv.valid_percent = 60;
+      chan_drv.valid_percent = 70;
+      queue_set(0, 16);
+      wait_commits(1);
+      sink.ready_percent = 50;
+      sink.stall_permille = 4;
+      sink.stall_max = 150;
+      for (int round = 0; round < 4; round++) begin
+        queue_vectors(150, 0, 16);
+        queue_set(0, 16);
+        wait_y_backlog(20);
+      end
+      drain();
+      check_counters();
+      sb.check(sb.vec_out == 600 && sb.err_seen[0] == 600,
+               $sformatf("%0d beats, %0d without error, expected 600", sb.vec_out, sb.err_seen[0]));
+    endtask
+
+    // Acceptance intervals and latency with the output never stalled, across set commits
+    task throughput_qpsk();
+      int unsigned tones = (N_ANT > 4) ? 8 : 32;
+      int unsigned vectors = (N_ANT > 4) ? 300 : 400;
+      int unsigned commits_before;
+      longint unsigned first;
+      longint unsigned last;
+      real per_vector;
+      real latency_mean;
+      power_on();
+      configure(k_full(), uniform_modulation(0));
+      sink.always_ready();
+      queue_set(0, tones);
+      wait_commits(1);
+      commits_before = sb.commits;
+      sb.measure_on = 1'b1;
+      queue_vectors(vectors, 0, tones);
+      cycles(40);
+      queue_set(0, tones);
+      queue_set(0, tones);
+      drain();
+      sb.measure_on = 1'b0;
+      check_counters();
+      sb.check(sb.measure_accepts.size() == vectors, $sformatf("%0d acceptances measured, expected %0d",
+                                                               sb.measure_accepts.size(), vectors));
+      first = sb.measure_accepts[0];
+      last = sb.measure_accepts[sb.measure_accepts.size()-1];
+      sb.check(sb.commits - commits_before == 2 && sb.last_commit_cycle < last,
+               "the two set commits did not fall inside the measured window");
+      per_vector = real'(last - first) / real'(sb.measure_accepts.size() - 1);
+      latency_mean = (sb.latency_count > 0) ? real'(sb.latency_sum) / real'(sb.latency_count) : 0.0;
+      $display("MEASURE throughput_cycles_per_vector=%0.3f", per_vector);
+      $display("MEASURE acceptance_interval_max=%0d", sb.interval_max);
+      $display("MEASURE latency_max=%0d latency_mean=%0.2f", sb.latency_max, latency_mean);
+      $display("MEASURE commit_after_tlast_max=%0d", sb.commit_latency_max);
+      sb.check(per_vector <= real'(VEC_II), $sformatf("throughput %0.3f cycles per vector, target %0d",
+                                                       per_vector, VEC_II));
+      sb.check(sb.interval_max <= VEC_II, $sformatf("an acceptance gap of %0d cycles, VEC_II is %0d",
+                                                     sb.interval_max, VEC_II));
+      sb.check(sb.latency_count == vectors, $sformatf("%0d latencies measured", sb.latency_count));
+      sb.check(sb.latency_max <= LATENCY_TARGET, $sformatf("latency %0d cycles, target %0d", sb.latency_max,
+                                                            LATENCY_TARGET));
+    endtask
+
+    task default_k12_mixed();
+      power_on();
+      configure(k_full(), mixed_modulation());
+      y_drv.valid_percent = 80;
+      chan_drv.valid_percent = 80;
+      queue_set(0, 24);
+      wait_commits(1);
+      sink.ready_percent = 70;
+      sink.stall_permille = 3;
+      sink.stall_max = 100;
+      for (int round = 0; round < 4; round++) begin
+        queue_vectors(60, 0, 24);
+        if (round == 1) queue_set(0, 24);
+        wait_y_backlog(15);
+        // Configuration changes while vectors stream
+        modulation = mixed_modulation();
+        write(REG_MODULATION, modulation_word(modulation));
+        if (round == 2) begin
+          write(REG_GAIN_LOW, 32'd5000);
+          write(REG_GAIN_HIGH, 32'd6000);
+          write(REG_EDGE, 32'd4000);
+          write(REG_CLIP, 32'd17);
+        end
+        if (round == 3) write(REG_K, $urandom_range(K_MAX, 1));
+      end
+      queue_vectors(60, 0, 24);
+      drain();
+      check_counters();
+      sb.check(sb.vec_out == 300 && sb.err_seen[0] == 300,
+               $sformatf("%0d beats, %0d without error, expected 300", sb.vec_out, sb.err_seen[0]));
+    endtask
+
+    // Sets back to back while vectors stream; alternate sets write different tones, so
+    // the bank a vector reads decides whether it is flagged unwritten
+    task bank_swap_in_flight();
+      dh_tb_mod_t mods;
+      int unsigned tones = (N_ANT > 4) ? 3 : 6;
+      int unsigned sets = 8;
+      for (int s = 0; s < N_ANT; s++) mods[s] = s % 2;
+      power_on();
+      configure(k_small(), mods);
+      sink.always_ready();
+      queue_set(0, tones);
+      wait_commits(1);
+      for (int s = 0; s < sets; s++) queue_set((s % 2 == 0) ? tones / 2 : 0, tones);
+      while (sb.commits < sets + 1 && sb.errors < 50) begin
+        if (y_drv.backlog() < 4) queue_vectors(8, 0, tones + tones / 2);
+        @(posedge ctrl.clk);
+      end
+      sb.check(sb.accept_near_commit >= sets,
+               $sformatf("only %0d vectors accepted within VEC_II cycles after %0d commits", sb.accept_near_commit,
+                         sets));
+      // Same again with backpressure on the output
+      sink.ready_percent = 40;
+      y_drv.valid_percent = 90;
+      for (int s = 0; s < 4; s++) queue_set((s % 2 == 0) ? tones / 2 : 0, tones);
+      while (sb.commits < sets + 5 && sb.errors < 50) begin
+        if (y_drv.backlog() < 4) queue_vectors(8, 0, tones + tones / 2);
+        @(posedge ctrl.clk);
+      end
+      drain();
+      check_counters();
+      $display("MEASURE vectors_in_commit_cycle=%0d vectors_within_vec_ii_after_commit=%0d", sb.accept_in_commit_cycle,
+               sb.accept_near_commit);
+      sb.check(sb.err_seen[3] > 0 && sb.err_seen[0] > 0, "both outcomes of the bank choice were not reached");
+    endtask
+
+    task errors_vector();
+      logic [31:0] value;
+      power_on();
+      configure(k_small(), mixed_modulation());
+      write(REG_IRQ_ENABLE, 32'h0000_0007);
+
+      // No set yet
+      queue_vectors(3, 0, 4);
+      drain();
+      sb.check(sb.err_seen[1] == 3, $sformatf("%0d vectors with code 1, expected 3", sb.err_seen[1]));
+      check_counters();
+      check_status(8'h01);
+      sb.check(apb_vif.irq === 1'b1, "irq_o low with VEC_NO_SET enabled");
+
+      // Partial set of tones 0 to 2 in the first bank
+      queue_set(0, 3);
+      wait_commits(1);
+      queue_vector(1);
+      queue_vector(5);
+      queue_vector(N_TONES);
+      queue_vector(4095);
+      queue_vector(N_TONES - 1);
+      queue_vector(2);
+      drain();
+      sb.check(sb.err_seen[2] == 2 && sb.err_seen[3] == 2 && sb.err_seen[0] == 2,
+               $sformatf("codes 0/2/3 seen %0d/%0d/%0d, expected 2/2/2", sb.err_seen[0], sb.err_seen[2],
+                         sb.err_seen[3]));
+      check_counters();
+      check_status(8'h87);
+
+      // Second bank holds tones 5 and 6 only
+      queue_set(5, 2);
+      wait_commits(2);
+      queue_vector(5);
+      queue_vector(0);
+      drain();
+      sb.check(sb.err_seen[3] == 3 && sb.err_seen[0] == 3, "second bank: tone 0 not flagged or tone 5 flagged");
+
+      // A new set in the first bank clears its written bits: tone 1 is gone
+      queue_set(0, 1);
+      wait_commits(3);
+      queue_vector(1);
+      queue_vector(0);
+      drain();
+      sb.check(sb.err_seen[3] == 4 && sb.err_seen[0] == 4, "written bits not cleared when a set starts loading");
+
+      // A set stopped half way: loading shows, vectors keep the active bank
+      for (int t = 0; t < 4; t++) queue_tone(8 + t, random_tone(random_nvar()), 1'b0);
+      wait_chan_backlog(0);
+      cycles(80);
+      read(REG_BANK_STATE, value);
+      sb.check(value[2] == 1'b1 && value[3] == 1'b0, $sformatf("BANK_STATE 0x%h while a set loads", value));
+      queue_vector(0);
+      queue_vector(9);
+      wait_y_backlog(0);
+      cycles(200);
+      sb.check(sb.outstanding() == 0, "vectors held while a set is loading");
+      queue_tone(12, random_tone(random_nvar()), 1'b1);
+      wait_commits(4);
+      queue_vector(9);
+      queue_vector(1);
+      drain();
+      check_counters();
+
+      // Clear by writing one
+      write(REG_STATUS, 32'h0000_0007);
+      check_status(8'h80);
+      cycles(3);
+      sb.check(apb_vif.irq === 1'b0, "irq_o still high after its STATUS bits were cleared");
+      write(REG_STATUS, 32'h0000_0000);
+      check_status(8'h80);
+      write(REG_STATUS, 32'h0000_0080);
+      check_status(8'h00);
+      check_counters();
+    endtask
+
+    task errors_channel();
+      dh_tb_tone_t tone;
+      int unsigned dropped = 0;
+      power_on();
+      configure(k_small(), mixed_modulation());
+
+      // Beats before column 0
+      tone = random_tone(random_nvar());
+      for (int c = 1; c < N_ANT; c++) chan_drv.push(chan_beat(tone, 9, c, 1'b0));
+      // Good tone 0
+      queue_tone(0, random_tone(random_nvar()), 1'b0);
+      // Out of order columns in tone 1
+      tone = random_tone(random_nvar());
+      chan_drv.push(chan_beat(tone, 1, 0, 1'b0));
+      for (int c = 2; c < N_ANT; c++) chan_drv.push(chan_beat(tone, 1, c, 1'b0));
+      dropped++;
+      // Good tone 2
+      queue_tone(2, random_tone(random_nvar()), 1'b0);
+      // Tone index changes at column 1
+      tone = random_tone(random_nvar());
+      chan_drv.push(chan_beat(tone, 3, 0, 1'b0));
+      for (int c = 1; c < N_ANT; c++) chan_drv.push(chan_beat(tone, 4, c, 1'b0));
+      dropped++;
+      // Tone index out of range
+      tone = random_tone(random_nvar());
+      for (int c = 0; c < N_ANT; c++) chan_drv.push(chan_beat(tone, N_TONES + 5, c, 1'b0));
+      dropped++;
+      // Good tone 5
+      queue_tone(5, random_tone(random_nvar()), 1'b0);
+      // TLAST before the last column ends the set
+      tone = random_tone(random_nvar());
+      for (int c = 0; c < N_ANT - 1; c++) chan_drv.push(chan_beat(tone, 6, c, c == N_ANT - 2));
+      dropped++;
+      wait_commits(1);
+      queue_vector(0);
+      queue_vector(2);
+      queue_vector(5);
+      queue_vector(1);
+      queue_vector(3);
+      queue_vector(4);
+      queue_vector(6);
+      queue_vector(N_TONES + 5);
+      drain();
+      check_counters();
+      sb.check(dh_dpi_tones_dropped() == dropped, $sformatf("model dropped %0d tones, the test counts %0d",
+                                                            dh_dpi_tones_dropped(), dropped));
+      sb.check(sb.err_seen[0] == 3 && sb.err_seen[3] == 4 && sb.err_seen[2] == 1,
+               $sformatf("codes 0/2/3 seen %0d/%0d/%0d, expected 3/1/4", sb.err_seen[0], sb.err_seen[2],
+                         sb.err_seen[3]));
+      check_status(8'hFE);
+
+      // A set that starts mid-tone, repeats a tone (the last one wins) and ends normally
+      write(REG_STATUS, 32'h0000_00FF);
+      tone = random_tone(random_nvar());
+      chan_drv.push(chan_beat(tone, 7, N_ANT - 1, 1'b0));
+      queue_tone(7, random_tone(random_nvar()), 1'b0);
+      queue_tone(8, random_tone(random_nvar()), 1'b0);
+      queue_tone(7, random_tone(random_nvar()), 1'b1);
+      wait_commits(2);
+      queue_vector(7);
+      queue_vector(8);
+      queue_vector(0);
+      drain();
+      check_counters();
+      check_status(8'h8C);
+
+      // TLAST on a beat discarded while waiting for column 0
+      queue_tone(10, random_tone(random_nvar()), 1'b0);
+      tone = random_tone(random_nvar());
+      chan_drv.push(chan_beat(tone, 11, 1, 1'b1));
+      wait_commits(3);
+      queue_vector(10);
+      queue_vector(11);
+      drain();
+      check_counters();
+    endtask
+
+    task reset_mid_traffic();
+      bit apb_finished;
+      bit slverr;
+      bit done;
+      logic [31:0] rdata;
+      power_on();
+      configure(k_small(), mixed_modulation());
+      queue_set(0, 8);
+      wait_commits(1);
+
+      // Reset with vectors in flight, an APB write in its access phase and a set loading
+      sink.ready_percent = 60;
+      queue_vectors(60, 0, 8);
+      queue_set(0, 8);
+      cycles(150);
+      apb_finished = 1'b0;
+      fork
+        begin
+          apb.access(1'b1, REG_K, 32'd1, rdata, slverr, done);
+          apb_finished = 1'b1;
+        end
+      join_none
+      negedges(2);
+      #1;
+      ctrl.rst_n = 1'b0;
+      y_drv.flush();
+      chan_drv.flush();
+      while (!apb_finished) @(negedge ctrl.clk);
+      sb.check(!done, "an APB write completed across a reset");
+
+      // Transfers offered during reset complete at the first edge after it
+      queue_vector(0);
+      chan_drv.push(chan_beat(random_tone(random_nvar()), 0, 0, 1'b0));
+      negedges(3);
+      ctrl.rst_n = 1'b1;
+      apb_finished = 1'b0;
+      fork
+        begin
+          apb.access(1'b0, REG_K, '0, rdata, slverr, done);
+          apb_finished = 1'b1;
+        end
+      join_none
+      wait_out_of_reset();
+      @(negedge ctrl.clk);
+      sb.check(sb.vec_in == 1 && sb.chan_beats == 1 && sb.last_apb_cycle == sb.reset_exit_cycle + 1,
+               $sformatf("first edge after reset: %0d vectors, %0d channel beats, APB done at %0d (exit %0d)",
+                         sb.vec_in, sb.chan_beats, sb.last_apb_cycle, sb.reset_exit_cycle));
+      while (!apb_finished) @(negedge ctrl.clk);
+      sb.check(done && rdata == 32'(K_MAX), $sformatf("K reads 0x%h after reset", rdata));
+      // Finish the tone begun at the first edge and its set
+      for (int c = 1; c < N_ANT; c++) chan_drv.push(chan_beat(channel[0], 0, c, 1'b0));
+      queue_set(1, 3);
+      wait_commits(1);
+      queue_vectors(6, 0, 4);
+      drain();
+      check_counters();
+
+      // Reset in the middle of a tone; the upstream resumes mid-tone
+      sink.ready_percent = 100;
+      begin
+        int unsigned base = chan_drv.accepted;
+        queue_set(0, 12);
+        while (chan_drv.accepted - base < 2 * N_ANT + 2 && chan_drv.backlog() > 0) @(negedge ctrl.clk);
+      end
+      reset_block(4);
+      wait_out_of_reset();
+      for (int c = 2; c < N_ANT; c++) chan_drv.push(chan_beat(channel[2], 2, c, 1'b0));
+      queue_set(4, 4);
+      wait_commits(1);
+      queue_vectors(12, 0, 8);
+      drain();
+      check_counters();
+
+      // Reset with the output stalled and the buffer full
+      sink.hold_low = 1'b1;
+      queue_vectors(50, 4, 4);
+      cycles(800);
+      sb.check(y_drv.backlog() > 0, "s_y kept accepting with the output stalled");
+      @(negedge ctrl.clk);
+      reset_block(3);
+      sink.hold_low = 1'b0;
+      sink.ready_percent = 70;
+      wait_out_of_reset();
+      cycles(300);
+      check_counters();
+
+      // A partial set, then vectors inside and outside it
+      queue_set(0, 4);
+      wait_commits(1);
+      for (int t = 0; t < 8; t++) queue_vector(t);
+      queue_vector(N_TONES + 1);
+      drain();
+      check_counters();
+      sb.check(sb.err_seen[0] == 4 && sb.err_seen[3] == 4 && sb.err_seen[2] == 1,
+               $sformatf("codes 0/2/3 seen %0d/%0d/%0d after the last reset, expected 4/1/4", sb.err_seen[0],
+                         sb.err_seen[2], sb.err_seen[3]));
+    endtask
+
+    // Write at the edge of a vector acceptance (found by the VEC_II rhythm)
+    task write_at_acceptance(logic [11:0] addr, logic [31:0] data);
+      int unsigned baseline = sb.write_accept_same_edge;
+      int unsigned tries = 0;
+      int offsets[3] = '{0, -1, 1};
+      while (sb.write_accept_same_edge == baseline && tries < 9) begin
+        // From the falling edge after acceptance edge t: setup sampled at t+VEC_II-1, done at t+VEC_II
+        wait_acceptance();
+        negedges(VEC_II - 3 + offsets[tries % 3]);
+        write(addr, data);
+        tries++;
+      end
+      sb.check(sb.write_accept_same_edge > baseline, $sformatf("no write to 0x%03h met an acceptance", addr));
+    endtask
+
+    task wait_acceptance();
+      int unsigned baseline = sb.vec_in;
+      int unsigned waited = 0;
+      while (sb.vec_in == baseline && waited < 1000) begin
+        @(negedge ctrl.clk);
+        waited++;
+      end
+    endtask
+
+    task registers();
+      logic [31:0] value;
+      logic [11:0] unmapped[10] = '{12'h00C, 12'h028, 12'h02C, 12'h03C, 12'h054, 12'h058, 12'h100, 12'h7FC,
+                                     12'h800, 12'hFFC};
+      logic [11:0] read_only[9] = '{REG_ID, REG_VERSION, REG_BUILD, REG_BANK_STATE, REG_VEC_IN, REG_VEC_OUT,
+                                    REG_VEC_ERR, REG_SETS, REG_TONES_DROPPED};
+      logic [11:0] all_regs[17] = '{REG_ID, REG_VERSION, REG_BUILD, REG_MODULATION, REG_K, REG_GAIN_LOW,
+                                    REG_GAIN_HIGH, REG_EDGE, REG_CLIP, REG_STATUS, REG_IRQ_ENABLE,
+                                    REG_BANK_STATE, REG_VEC_IN, REG_VEC_OUT, REG_VEC_ERR, REG_SETS,
+                                    REG_TONES_DROPPED};
+      power_on();
+
+      // Reset values (the scoreboard compares every read of a stored register)
+      foreach (all_regs[i]) read(all_regs[i], value);
+      check_counters();
+      foreach (unmapped[i]) read(unmapped[i], value);
+
+      // Writes that must fail and change nothing
+      foreach (read_only[i]) write(read_only[i], 32'hFFFF_FFFF);
+      foreach (unmapped[i]) write(unmapped[i], $urandom);
+      write(REG_K, 32'd0);
+      if (K_MAX < 31) write(REG_K, K_MAX + 1);
+      write(REG_K, 32'd31);
+      write(REG_CLIP, 32'd0);
+      for (int s = 0; s < N_ANT; s++) write(REG_MODULATION, 32'($urandom_range(15, 4)) << (4 * s));
+      if (N_ANT < 8) write(REG_MODULATION, 32'h1 << (4 * N_ANT));
+      foreach (all_regs[i]) read(all_regs[i], value);
+      foreach (read_only[i]) read(read_only[i], value);
+      check_counters();
+
+      // Legal values read back, whatever PSTRB says
+      write(REG_K, 32'd1);
+      write(REG_K, K_MAX);
+      write(REG_K, $urandom_range(K_MAX, 1));
+      write(REG_MODULATION, modulation_word(mixed_modulation()));
+      write(REG_GAIN_LOW, $urandom_range(65535));
+      write(REG_GAIN_HIGH, $urandom_range(65535));
+      write(REG_EDGE, $urandom_range(65535));
+      write(REG_CLIP, 32'd1);
+      write(REG_CLIP, 32'd31);
+      write(REG_CLIP, $urandom_range(31, 1));
+      write(REG_IRQ_ENABLE, 32'hFF);
+      write(REG_IRQ_ENABLE, 32'h00);
+      foreach (all_regs[i]) read(all_regs[i], value);
+
+      // STATUS by writing one, and irq_o one cycle after its bit and enable meet
+      modulation = mixed_modulation();
+      write(REG_MODULATION, modulation_word(modulation));
+      queue_vectors(2, 0, 4);
+      drain();
+      check_status(8'h01);
+      sb.check(apb_vif.irq === 1'b0, "irq_o high with every enable off");
+      // write() returns at the falling edge after the completing edge
+      write(REG_IRQ_ENABLE, 32'h01);
+      sb.check(apb_vif.irq === 1'b0, "irq_o rose in the same cycle as its enable");
+      @(negedge ctrl.clk);
+      sb.check(apb_vif.irq === 1'b1, "irq_o not high in the cycle after its enable was written");
+      write(REG_STATUS, 32'h0000_0000);
+      write(REG_STATUS, 32'h0000_00FE);
+      check_status(8'h01);
+      sb.check(apb_vif.irq === 1'b1, "irq_o fell after writes that clear nothing");
+      write(REG_STATUS, 32'h0000_0001);
+      sb.check(apb_vif.irq === 1'b1, "irq_o fell in the same cycle as its STATUS bit");
+      @(negedge ctrl.clk);
+      sb.check(apb_vif.irq === 1'b0, "irq_o still high in the cycle after its STATUS bit was cleared");
+      check_status(8'h00);
+      write(REG_IRQ_ENABLE, 32'h80);
+      queue_set(0, 4);
+      wait_commits(1);
+      cycles(3);
+      sb.check(apb_vif.irq === 1'b1, "irq_o low after SET_COMMIT with its enable set");
+      check_counters();
+
+      // Configuration writes at the edge of a vector acceptance take effect for the next vector
+      sink.always_ready();
+      y_drv.valid_percent = 100;
+      queue_vectors(400, 0, 4);
+      cycles(20);
+      for (int i = 0; i < 3; i++) begin
+        modulation = mixed_modulation();
+        write_at_acceptance(REG_MODULATION, modulation_word(modulation));
+        write_at_acceptance(REG_K, $urandom_range(K_MAX, 1));
+        write_at_acceptance(REG_CLIP, $urandom_range(31, 1));
+        write_at_acceptance(REG_GAIN_LOW, $urandom_range(8000));
+        write_at_acceptance(REG_EDGE, $urandom_range(8000));
+      end
+      // And at random points with backpressure
+      sink.ready_percent = 50;
+      y_drv.valid_percent = 70;
+      queue_vectors(150, 0, 4);
+      for (int i = 0; i < 20; i++) begin
+        cycles($urandom_range(40));
+        modulation = mixed_modulation();
+        write(REG_MODULATION, modulation_word(modulation));
+        write(REG_K, $urandom_range(K_MAX, 1));
+      end
+      drain();
+      check_counters();
+      $display("MEASURE writes_at_acceptance_edge=%0d", sb.write_accept_same_edge);
+    endtask
+
+    function dh_tb_tone_t saturated_tone(int nvar);
+      dh_tb_tone_t tone;
+      for (int c = 0; c < N_ANT; c++) begin
+        for (int r = 0; r < N_ANT; r++) begin
+          tone.re[c][r] = ($urandom_range(1) == 1) ? 32767 : -32768;
+          tone.im[c][r] = ($urandom_range(1) == 1) ? 32767 : -32768;
+        end
+      end
+      tone.nvar = nvar;
+      return tone;
+    endfunction
+
+    function dh_tb_vec_t saturated_vec();
+      dh_tb_vec_t y;
+      for (int r = 0; r < N_ANT; r++) begin
+        y.re[r] = ($urandom_range(1) == 1) ? 32767 : -32768;
+        y.im[r] = ($urandom_range(1) == 1) ? 32767 : -32768;
+      end
+      return y;
+    endfunction
+
+    task corner_channels();
+      dh_tb_tone_t tone;
+      dh_tb_vec_t zero_y;
+      int unsigned corner_tones = 10;
+      for (int r = 0; r < N_ANT; r++) begin
+        zero_y.re[r] = 0;
+        zero_y.im[r] = 0;
+      end
+      power_on();
+      configure(k_full(), mixed_modulation());
+      y_drv.valid_percent = 80;
+      sink.ready_percent = 80;
+
+      // Zero column
+      tone = random_tone(random_nvar());
+      for (int r = 0; r < N_ANT; r++) begin
+        tone.re[1][r] = 0;
+        tone.im[1][r] = 0;
+      end
+      queue_tone(0, tone, 1'b0);
+      // Two equal columns
+      tone = random_tone(random_nvar());
+      for (int r = 0; r < N_ANT; r++) begin
+        tone.re[N_ANT-1][r] = tone.re[0][r];
+        tone.im[N_ANT-1][r] = tone.im[0][r];
+      end
+      queue_tone(1, tone, 1'b0);
+      // Zero noise variance
+      queue_tone(2, random_tone(0), 1'b0);
+      // Saturated H
+      queue_tone(3, saturated_tone(random_nvar()), 1'b0);
+      // All-zero H, with and without noise
+      tone = random_tone(random_nvar());
+      for (int c = 0; c < N_ANT; c++) begin
+        for (int r = 0; r < N_ANT; r++) begin
+          tone.re[c][r] = 0;
+          tone.im[c][r] = 0;
+        end
+      end
+      queue_tone(4, tone, 1'b0);
+      tone.nvar = 0;
+      queue_tone(5, tone, 1'b0);
+      // Ordinary channel, used with far-out y
+      queue_tone(6, random_tone(random_nvar()), 1'b0);
+      // Saturated H with the largest and the smallest noise variance
+      queue_tone(7, saturated_tone(65535), 1'b0);
+      queue_tone(8, saturated_tone(1), 1'b0);
+      // Zero column and zero noise together
+      tone = random_tone(0);
+      for (int r = 0; r < N_ANT; r++) begin
+        tone.re[0][r] = 0;
+        tone.im[0][r] = 0;
+      end
+      queue_tone(9, tone, 1'b1);
+      wait_commits(1);
+
+      for (int pass = 0; pass < 4; pass++) begin
+        if (pass > 0) begin
+          modulation = (pass == 1) ? uniform_modulation(3) : (pass == 2) ? uniform_modulation(1)
+                                                                          : mixed_modulation();
+          write(REG_MODULATION, modulation_word(modulation));
+        end
+        for (int t = 0; t < corner_tones; t++) begin
+          queue_vector(t);
+          queue_vector(t);
+          queue_y(t, saturated_vec());
+          queue_y(t, zero_y);
+          queue_y(t, random_vec(32768));
+        end
+        wait_y_backlog(0);
+      end
+      drain();
+      check_counters();
+      sb.check(sb.err_seen[0] == 4 * 5 * corner_tones, $sformatf("%0d error-free beats, expected %0d",
+                                                                 sb.err_seen[0], 4 * 5 * corner_tones));
+    endtask
+
+  endclass
+
+endpackage
