@@ -11,6 +11,9 @@
 `ifndef DH_N_TONES
 `define DH_N_TONES 1024
 `endif
+`ifndef DH_OUT_DEPTH
+`define DH_OUT_DEPTH 32
+`endif
 
 package dh_pkg;
 
@@ -25,7 +28,7 @@ package dh_pkg;
   parameter int unsigned LATENCY_TARGET = (N_ANT > 4) ? 320 : 160;
 
   // Output buffer and slot numbering
-  parameter int unsigned OUT_DEPTH = 32;
+  parameter int unsigned OUT_DEPTH = `DH_OUT_DEPTH;
   parameter int unsigned SLOT_W = $clog2(OUT_DEPTH);
   // Vectors in flight inside one unit never exceed this, so unit-local arrays index by slot[LSLOT_W-1:0]
   parameter int unsigned LOCAL_SLOTS = 16;
