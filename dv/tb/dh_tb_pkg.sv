@@ -29,16 +29,21 @@ package dh_tb_pkg;
     virtual dh_tb_stream_if vif;
     string name;
     int unsigned valid_percent;
+    // A gap, once drawn, lasts up to this many cycles
+    int unsigned gap_max;
     int unsigned accepted;
     local dh_tb_beat_t pending[$];
     local bit presenting;
+    local int unsigned gap_left;
 
     function new(string name, virtual dh_tb_stream_if vif);
       this.name = name;
       this.vif = vif;
       valid_percent = 100;
+      gap_max = 1;
       accepted = 0;
       presenting = 1'b0;
+      gap_left = 0;
     endfunction
 
     function void push(dh_tb_beat_t beat);
@@ -73,7 +78,10 @@ package dh_tb_pkg;
           accepted++;
         end
         @(negedge vif.clk);
-        if (!presenting) begin
+        if (!presenting && gap_left > 0) begin
+          gap_left--;
+          drive_idle();
+        end else if (!presenting) begin
           if (pending.size() > 0 && $urandom_range(99) < valid_percent) begin
             vif.tvalid = 1'b1;
             vif.tdata  = pending[0].data;
@@ -81,6 +89,7 @@ package dh_tb_pkg;
             vif.tlast  = pending[0].last;
             presenting = 1'b1;
           end else begin
+            if (pending.size() > 0 && gap_max > 1) gap_left = $urandom_range(gap_max - 1);
             drive_idle();
           end
         end

@@ -77,6 +77,12 @@ package dh_tb_scoreboard_pkg;
     int unsigned accept_near_commit;
     int unsigned chan_in_commit_cycle;
 
+    // With the output never stalled, s_y_tready_o is high whenever TVALID has been held since the
+    // last acceptance and VEC_II cycles have passed (only pacing and a full buffer may lower it)
+    bit y_ready_strict;
+    bit y_valid_held;
+    int unsigned y_ready_misses;
+
     // Measurement
     bit measure_on;
     longint unsigned measure_accepts[$];
@@ -102,6 +108,8 @@ package dh_tb_scoreboard_pkg;
       cycle = 0;
       resets = 0;
       measure_on = 1'b0;
+      y_ready_strict = 1'b0;
+      y_ready_misses = 0;
       latency_max = 0;
       latency_sum = 0;
       latency_count = 0;
@@ -147,6 +155,7 @@ package dh_tb_scoreboard_pkg;
       active_bank = 1'b1;
       set_valid = 1'b0;
       accepted_once = 1'b0;
+      y_valid_held = 1'b0;
       chan0_once = 1'b0;
       inflight.delete();
       head_seen = 1'b0;
@@ -327,11 +336,10 @@ package dh_tb_scoreboard_pkg;
                       seen_user[11:0], seen_user[27:12], seen_last, vector.tone, vector.tag, vector.last));
       check(seen_keep === vector.keep,
             $sformatf("tag 0x%04h: TKEEP 0x%h, modulation gives 0x%h", vector.tag, seen_keep, vector.keep));
-      if (vector.set_valid) begin
-        check(seen_user[28] === vector.bank,
-              $sformatf("tag 0x%04h: bank %0d, active bank at acceptance %0d", vector.tag, seen_user[28],
-                        vector.bank));
-      end else begin
+      check(seen_user[28] === vector.bank,
+            $sformatf("tag 0x%04h: bank %0d, active bank at acceptance %0d", vector.tag, seen_user[28],
+                      vector.bank));
+      if (!vector.set_valid) begin
         check(err === 2'd1, $sformatf("tag 0x%04h accepted before any commit: error code %0d, expected 1",
                                       vector.tag, err));
       end
@@ -415,6 +423,14 @@ package dh_tb_scoreboard_pkg;
           sets_ended++;
         end
       end
+
+      if (y_ready_strict && y_valid_held && y_vif.tvalid && !y_vif.tready && accepted_once &&
+          cycle - last_accept_cycle >= 64'(VEC_II) && inflight.size() < OUT_DEPTH) begin
+        y_ready_misses++;
+        fail($sformatf("s_y_tready_o low %0d cycles after the last acceptance with TVALID held and %0d vectors outstanding",
+                       cycle - last_accept_cycle, inflight.size()));
+      end
+      y_valid_held = y_accept || (y_valid_held && y_vif.tvalid);
 
       if (y_accept) begin
         dh_tb_inflight_t vector;

@@ -58,7 +58,9 @@ package dh_tb_test_pkg;
       power_on();
       configure(k_small(), uniform_modulation(0));
       y_drv.valid_percent = 60;
+      y_drv.gap_max = 10;
       chan_drv.valid_percent = 70;
+      chan_drv.gap_max = 4;
       queue_set(0, 16);
       wait_commits(1);
       sink.ready_percent = 50;
@@ -91,12 +93,14 @@ package dh_tb_test_pkg;
       wait_commits(1);
       commits_before = sb.commits;
       sb.measure_on = 1'b1;
+      sb.y_ready_strict = 1'b1;
       queue_vectors(vectors, 0, tones);
       cycles(40);
       queue_set(0, tones);
       queue_set(0, tones);
       drain();
       sb.measure_on = 1'b0;
+      sb.y_ready_strict = 1'b0;
       check_counters();
       sb.check(sb.measure_accepts.size() == vectors, $sformatf("%0d acceptances measured, expected %0d",
                                                                sb.measure_accepts.size(), vectors));
@@ -123,7 +127,9 @@ package dh_tb_test_pkg;
       power_on();
       configure(k_full(), mixed_modulation());
       y_drv.valid_percent = 80;
+      y_drv.gap_max = 12;
       chan_drv.valid_percent = 80;
+      chan_drv.gap_max = 6;
       queue_set(0, 24);
       wait_commits(1);
       sink.ready_percent = 70;
@@ -152,37 +158,46 @@ package dh_tb_test_pkg;
     endtask
 
     // Sets back to back while vectors stream; alternate sets write different tones, so
-    // the bank a vector reads decides whether it is flagged unwritten
+    // the bank a vector reads decides whether it is flagged unwritten. Random s_y gaps move
+    // the acceptance phase until vectors have met commit cycles.
     task bank_swap_in_flight();
       dh_tb_mod_t mods;
       int unsigned tones = (N_ANT > 4) ? 3 : 6;
-      int unsigned sets = 8;
+      int unsigned sets_queued = 0;
+      bit more_sets = 1'b1;
       for (int s = 0; s < N_ANT; s++) mods[s] = s % 2;
       power_on();
       configure(k_small(), mods);
       sink.always_ready();
       queue_set(0, tones);
       wait_commits(1);
-      for (int s = 0; s < sets; s++) queue_set((s % 2 == 0) ? tones / 2 : 0, tones);
-      while (sb.commits < sets + 1 && sb.errors < 50) begin
+      y_drv.valid_percent = 80;
+      y_drv.gap_max = 12;
+      sb.y_ready_strict = 1'b1;
+      while ((more_sets || sb.commits < sets_queued + 1) && sb.errors < 50) begin
+        if (more_sets && chan_drv.backlog() < tones * N_ANT) begin
+          queue_set((sets_queued % 2 == 0) ? tones / 2 : 0, tones);
+          sets_queued++;
+          more_sets = sets_queued < 48 && (sets_queued < 8 || sb.accept_in_commit_cycle < 2);
+        end
         if (y_drv.backlog() < 4) queue_vectors(8, 0, tones + tones / 2);
         @(posedge ctrl.clk);
       end
-      sb.check(sb.accept_near_commit >= sets,
-               $sformatf("only %0d vectors accepted within VEC_II cycles after %0d commits", sb.accept_near_commit,
-                         sets));
+      sb.y_ready_strict = 1'b0;
+      sb.check(sb.y_ready_misses == 0, "s_y_tready_o fell around set loads and commits");
+      sb.check(sb.accept_in_commit_cycle > 0,
+               $sformatf("no vector accepted in a chan_commit_o cycle over %0d commits", sets_queued));
       // Same again with backpressure on the output
       sink.ready_percent = 40;
-      y_drv.valid_percent = 90;
       for (int s = 0; s < 4; s++) queue_set((s % 2 == 0) ? tones / 2 : 0, tones);
-      while (sb.commits < sets + 5 && sb.errors < 50) begin
+      while (sb.commits < sets_queued + 5 && sb.errors < 50) begin
         if (y_drv.backlog() < 4) queue_vectors(8, 0, tones + tones / 2);
         @(posedge ctrl.clk);
       end
       drain();
       check_counters();
-      $display("MEASURE vectors_in_commit_cycle=%0d vectors_within_vec_ii_after_commit=%0d", sb.accept_in_commit_cycle,
-               sb.accept_near_commit);
+      $display("MEASURE sets=%0d vectors_in_commit_cycle=%0d vectors_within_vec_ii_after_commit=%0d", sb.commits,
+               sb.accept_in_commit_cycle, sb.accept_near_commit);
       sb.check(sb.err_seen[3] > 0 && sb.err_seen[0] > 0, "both outcomes of the bank choice were not reached");
     endtask
 
