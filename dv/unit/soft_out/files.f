@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/dh_pkg.sv
+dv/cmodel/dh_dpi_pkg.sv
+rtl/dh_soft_out.sv
+dv/unit/soft_out/tb_soft_out.sv

@@ -1,0 +1,521 @@
+// Max-log LLRs of a vector from its final survivor list
+`include "dh_assert.svh"
+
+// We keep each vector's soft-output parameters by slot until its final list arrives. The corrected
+// metric of every path takes two stages, and one comparator per pair of paths then gives, as one-hot
+// selects, the best path and for every bit the nearest path with the other bit value. Magnitudes are
+// formed per path (distance to the best path times inv_nvar), so there is one multiplier per path rather
+// than one per lane, and each lane picks the magnitude of its counter path. Lanes are put back in stream
+// order at the end.
+module dh_soft_out
+  import dh_pkg::*;
+(
+    input  logic                          clk_i,
+    // Only the assertions' disable condition samples the reset on the clock
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                          rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                          param_valid_i,
+    input  logic         [    SLOT_W-1:0] param_slot_i,
+    input  dh_so_param_t                  param_i,
+    input  logic                          list_valid_i,
+    input  logic         [    SLOT_W-1:0] list_slot_i,
+    input  dh_list_t                      list_i,
+    output logic                          llr_valid_o,
+    output logic         [    SLOT_W-1:0] llr_slot_o,
+    output logic         [LLR_DATA_W-1:0] llr_data_o,
+    output logic         [LLR_KEEP_W-1:0] llr_keep_o,
+    output dh_err_e                       llr_err_o
+);
+
+  // Cycles from list_valid_i to llr_valid_o
+  localparam int unsigned Latency = 9;
+
+  localparam int unsigned NumLanes = N_ANT * LLR_LANES;
+  localparam int unsigned NumPairs = K_MAX * (K_MAX - 1) / 2;
+  localparam int unsigned PathW = (K_MAX > 1) ? $clog2(K_MAX) : 1;
+  localparam int unsigned MagW = LLR_W - 1;
+
+  // Corrected metric: corr_i (s.re^2 + s.im^2) summed over the layers
+  localparam int unsigned SquareW = 2 * SYM_W - 1;
+  localparam int unsigned BiasW = CORR_W + SquareW;
+  localparam int unsigned CmSumW = BiasW + ANT_W + 2;
+  localparam int unsigned CmShift = 4;
+  localparam int unsigned CmW = CmSumW - CmShift;
+
+  // Magnitude rnd(d inv_nvar, 21) with inv_nvar split into halves. A distance of 2^26 or more
+  // saturates the magnitude for any nonzero inv_nvar, so d is clamped to 26 bits first.
+  localparam int unsigned MagShift = 21;
+  localparam int unsigned DiffW = MagShift + MagW;
+  localparam int unsigned InvLoW = INVN_W / 2;
+  localparam int unsigned InvHiW = INVN_W - InvLoW;
+  localparam int unsigned MagPartW = DiffW + InvHiW;
+  localparam int unsigned MagFullW = DiffW + INVN_W + 1;
+  localparam int unsigned MagRoundW = MagFullW - MagShift;
+
+  // Parameters still needed after the correction
+  typedef struct packed {
+    dh_err_e                     err;
+    logic [MagW-1:0]             clip;
+    logic [INVN_W-1:0]           inv_nvar;
+    logic [N_ANT-1:0][1:0]       modulation;
+    logic [N_ANT-1:0][ANT_W-1:0] perm;
+  } ctl_t;
+
+  typedef logic signed [CmW-1:0] cm_t;
+  typedef logic [LLR_LANES-1:0] lane_bits_t;
+
+  // Position of pair (p, q), p < q, in the comparator triangle
+  function automatic int unsigned pair_index(input int unsigned p, input int unsigned q);
+    return q * (q - 1) / 2 + p;
+  endfunction
+
+  // Gray-labelled bits of one symbol, lane j as in the output (I bits, then Q bits, MSB first)
+  function automatic lane_bits_t label_bits(input dh_sym_t sym, input logic [1:0] modulation);
+    int unsigned m;
+    logic [3:0] level_re;
+    logic [3:0] level_im;
+    logic [3:0] gray_re;
+    logic [3:0] gray_im;
+    lane_bits_t bits;
+    m        = int'(modulation) + 1;
+    level_re = 4'((sym.re + SYM_W'((1 << m) - 1)) >> 1);
+    level_im = 4'((sym.im + SYM_W'((1 << m) - 1)) >> 1);
+    gray_re  = level_re ^ (level_re >> 1);
+    gray_im  = level_im ^ (level_im >> 1);
+    bits     = '0;
+    for (int unsigned j = 0; j < LLR_LANES; j++) begin
+      if (j < m) begin
+        bits[j] = gray_re[m-1-j];
+      end else if (j < 2 * m) begin
+        bits[j] = gray_im[2*m-1-j];
+      end
+    end
+    return bits;
+  endfunction
+
+  // Parameter store
+  dh_so_param_t param_mem[LOCAL_SLOTS];
+  logic [LOCAL_SLOTS-1:0] pending_q;
+  logic [LOCAL_SLOTS-1:0] pending_d;
+
+  always_ff @(posedge clk_i) begin
+    if (param_valid_i) begin
+      param_mem[param_slot_i[LSLOT_W-1:0]] <= param_i;
+    end
+  end
+
+  always_comb begin
+    pending_d = pending_q;
+    if (list_valid_i) begin
+      pending_d[list_slot_i[LSLOT_W-1:0]] = 1'b0;
+    end
+    if (param_valid_i) begin
+      pending_d[param_slot_i[LSLOT_W-1:0]] = 1'b1;
+    end
+  end
+
+  // Stage valids and slots
+  logic [Latency-1:0] valid_q;
+  logic [ SLOT_W-1:0] slot_q  [Latency];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      valid_q   <= '0;
+    end else begin
+      pending_q <= pending_d;
+      valid_q   <= {valid_q[Latency-2:0], list_valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    slot_q[0] <= list_slot_i;
+    for (int s = 1; s < Latency; s++) begin
+      slot_q[s] <= slot_q[s-1];
+    end
+  end
+
+  // Capture
+  dh_list_t s1_list_q;
+  dh_so_param_t s1_param_q;
+  ctl_t s1_ctl;
+
+  always_ff @(posedge clk_i) begin
+    s1_list_q  <= list_i;
+    s1_param_q <= param_mem[list_slot_i[LSLOT_W-1:0]];
+  end
+
+  assign s1_ctl = '{
+          err: s1_param_q.err,
+          clip: s1_param_q.clip,
+          inv_nvar: s1_param_q.inv_nvar,
+          modulation: s1_param_q.modulation,
+          perm: s1_param_q.perm
+      };
+
+  // Correction terms per axis; the sum of the two axes goes into the next stage's adder
+  logic [BiasW-1:0] s2_bias_q[K_MAX][N_ANT][2];
+  logic [MET_W-1:0] s2_metric_q[K_MAX];
+  logic [K_MAX-1:0] s2_valid_q;
+  dh_sym_t [N_ANT-1:0] s2_sym_q[K_MAX];
+  ctl_t s2_ctl_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < K_MAX; p++) begin
+      for (int i = 0; i < N_ANT; i++) begin
+        logic signed [SquareW-1:0] re;
+        logic signed [SquareW-1:0] im;
+        logic [SquareW-1:0] square_re;
+        logic [SquareW-1:0] square_im;
+        re        = SquareW'(s1_list_q[p].sym[i].re);
+        im        = SquareW'(s1_list_q[p].sym[i].im);
+        square_re = re * re;
+        square_im = im * im;
+        s2_bias_q[p][i][0] <= BiasW'(s1_param_q.corr[i]) * BiasW'(square_re);
+        s2_bias_q[p][i][1] <= BiasW'(s1_param_q.corr[i]) * BiasW'(square_im);
+      end
+      s2_metric_q[p] <= s1_list_q[p].metric;
+      s2_valid_q[p]  <= s1_list_q[p].valid;
+      s2_sym_q[p]    <= s1_list_q[p].sym;
+    end
+    s2_ctl_q <= s1_ctl;
+  end
+
+  // Corrected metrics. metric - rnd(bias, 4) is computed as (16 metric + 7 - bias) >>> 4, which is
+  // the same integer and needs one carry-propagate add instead of two.
+  cm_t s3_cm_q[K_MAX];
+  logic [K_MAX-1:0] s3_valid_q;
+  dh_sym_t [N_ANT-1:0] s3_sym_q[K_MAX];
+  ctl_t s3_ctl_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < K_MAX; p++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic signed [CmSumW-1:0] sum;
+      /* verilator lint_on UNUSEDSIGNAL */
+      sum = (CmSumW'(s2_metric_q[p]) << CmShift) + CmSumW'((1 << (CmShift - 1)) - 1);
+      for (int i = 0; i < N_ANT; i++) begin
+        sum = sum - CmSumW'(s2_bias_q[p][i][0]) - CmSumW'(s2_bias_q[p][i][1]);
+      end
+      s3_cm_q[p] <= sum[CmSumW-1:CmShift];
+    end
+    s3_valid_q <= s2_valid_q;
+    s3_sym_q   <= s2_sym_q;
+    s3_ctl_q   <= s2_ctl_q;
+  end
+
+  // Pairwise order and the bits of every path
+  logic [NumPairs-1:0] s4_le_q;
+  lane_bits_t [N_ANT-1:0] s4_bits_q[K_MAX];
+  cm_t s4_cm_q[K_MAX];
+  logic [K_MAX-1:0] s4_valid_q;
+  ctl_t s4_ctl_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int q = 1; q < K_MAX; q++) begin
+      for (int p = 0; p < q; p++) begin
+        s4_le_q[pair_index(p, q)] <= s3_cm_q[p] <= s3_cm_q[q];
+      end
+    end
+    for (int p = 0; p < K_MAX; p++) begin
+      for (int i = 0; i < N_ANT; i++) begin
+        s4_bits_q[p][i] <= label_bits(s3_sym_q[p][i], s3_ctl_q.modulation[s3_ctl_q.perm[i]]);
+      end
+    end
+    s4_cm_q    <= s3_cm_q;
+    s4_valid_q <= s3_valid_q;
+    s4_ctl_q   <= s3_ctl_q;
+  end
+
+  // Best path and counter paths
+  logic [K_MAX-1:0][K_MAX-1:0] beats;
+  logic [K_MAX-1:0] best;
+  cm_t best_cm;
+  logic [NumLanes-1:0] best_bit;
+  logic [NumLanes-1:0] has_counter;
+  logic [PathW-1:0] counter_path[NumLanes];
+
+  // beats[p][q]: p ranks before q, the lower position on equal metrics
+  always_comb begin
+    beats = '0;
+    for (int q = 1; q < K_MAX; q++) begin
+      for (int p = 0; p < q; p++) begin
+        beats[p][q] = s4_le_q[pair_index(p, q)];
+        beats[q][p] = !s4_le_q[pair_index(p, q)];
+      end
+    end
+  end
+
+  always_comb begin
+    best    = s4_valid_q;
+    best_cm = '0;
+    for (int p = 0; p < K_MAX; p++) begin
+      for (int q = 0; q < K_MAX; q++) begin
+        if (q != p && s4_valid_q[q] && !beats[p][q]) begin
+          best[p] = 1'b0;
+        end
+      end
+    end
+    for (int p = 0; p < K_MAX; p++) begin
+      if (best[p]) begin
+        best_cm = best_cm | s4_cm_q[p];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < N_ANT; i++) begin
+      for (int j = 0; j < LLR_LANES; j++) begin
+        logic [K_MAX-1:0] candidate;
+        logic [K_MAX-1:0] nearest;
+        logic x;
+        x = 1'b0;
+        for (int p = 0; p < K_MAX; p++) begin
+          x = x | (best[p] & s4_bits_q[p][i][j]);
+        end
+        for (int p = 0; p < K_MAX; p++) begin
+          candidate[p] = s4_valid_q[p] && (s4_bits_q[p][i][j] != x);
+        end
+        nearest = candidate;
+        for (int p = 0; p < K_MAX; p++) begin
+          for (int q = 0; q < K_MAX; q++) begin
+            if (q != p && candidate[q] && !beats[p][q]) begin
+              nearest[p] = 1'b0;
+            end
+          end
+        end
+        best_bit[i*LLR_LANES+j]     = x;
+        has_counter[i*LLR_LANES+j]  = |candidate;
+        counter_path[i*LLR_LANES+j] = '0;
+        for (int p = 0; p < K_MAX; p++) begin
+          if (nearest[p]) begin
+            counter_path[i*LLR_LANES+j] = counter_path[i*LLR_LANES+j] | PathW'(p);
+          end
+        end
+      end
+    end
+  end
+
+  // Lane selects travel with the magnitudes
+  logic [NumLanes-1:0] best_bit_q[5:8];
+  logic [NumLanes-1:0] has_counter_q[5:8];
+  logic [PathW-1:0] counter_path_q[5:8][NumLanes];
+  logic any_path_q[5:8];
+  ctl_t ctl_q[5:8];
+  cm_t s5_cm_q[K_MAX];
+  cm_t s5_best_cm_q;
+
+  always_ff @(posedge clk_i) begin
+    best_bit_q[5]     <= best_bit;
+    has_counter_q[5]  <= has_counter;
+    counter_path_q[5] <= counter_path;
+    any_path_q[5]     <= |s4_valid_q;
+    ctl_q[5]          <= s4_ctl_q;
+    for (int s = 6; s <= 8; s++) begin
+      best_bit_q[s]     <= best_bit_q[s-1];
+      has_counter_q[s]  <= has_counter_q[s-1];
+      counter_path_q[s] <= counter_path_q[s-1];
+      any_path_q[s]     <= any_path_q[s-1];
+      ctl_q[s]          <= ctl_q[s-1];
+    end
+    s5_cm_q      <= s4_cm_q;
+    s5_best_cm_q <= best_cm;
+  end
+
+  // Distance to the best path, clamped
+  logic [DiffW-1:0] s6_diff_q[K_MAX];
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < K_MAX; p++) begin
+      logic signed [CmW:0] diff;
+      diff = (CmW + 1)'(s5_cm_q[p]) - (CmW + 1)'(s5_best_cm_q);
+      // Only paths that are not valid can lie below the best one
+      if (diff < 0) begin
+        s6_diff_q[p] <= '0;
+      end else if (diff > (CmW + 1)'((1 << DiffW) - 1)) begin
+        s6_diff_q[p] <= '1;
+      end else begin
+        s6_diff_q[p] <= diff[DiffW-1:0];
+      end
+    end
+  end
+
+  // Scale by inv_nvar
+  logic [MagPartW-1:0] s7_lo_q[K_MAX];
+  logic [MagPartW-1:0] s7_hi_q[K_MAX];
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < K_MAX; p++) begin
+      s7_lo_q[p] <= MagPartW'(s6_diff_q[p]) * MagPartW'(ctl_q[6].inv_nvar[InvLoW-1:0]);
+      s7_hi_q[p] <= MagPartW'(s6_diff_q[p]) * MagPartW'(ctl_q[6].inv_nvar[INVN_W-1:InvLoW]);
+    end
+  end
+
+  // Round and limit to 1 .. 31
+  logic [MagW-1:0] s8_mag_q[K_MAX];
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < K_MAX; p++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [ MagFullW-1:0] full;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic [MagRoundW-1:0] rounded;
+      full = (MagFullW'(s7_hi_q[p]) << InvLoW) + MagFullW'(s7_lo_q[p])
+          + MagFullW'(1 << (MagShift - 1));
+      rounded = full[MagFullW-1:MagShift];
+      if (rounded == '0) begin
+        s8_mag_q[p] <= MagW'(1);
+      end else if (rounded > MagRoundW'({MagW{1'b1}})) begin
+        s8_mag_q[p] <= '1;
+      end else begin
+        s8_mag_q[p] <= rounded[MagW-1:0];
+      end
+    end
+  end
+
+  // Lanes in stream order
+  logic [LLR_DATA_W-1:0] data_d;
+  logic [LLR_KEEP_W-1:0] keep_d;
+  logic [LLR_W-1:0] layer_llr[NumLanes];
+
+  always_comb begin
+    for (int l = 0; l < NumLanes; l++) begin
+      logic [MagW-1:0] mag;
+      mag = ctl_q[8].clip;
+      if (has_counter_q[8][l]) begin
+        mag = s8_mag_q[counter_path_q[8][l]];
+      end
+      layer_llr[l] = best_bit_q[8][l] ? -{1'b0, mag} : {1'b0, mag};
+    end
+  end
+
+  always_comb begin
+    data_d = '0;
+    keep_d = '0;
+    for (int s = 0; s < N_ANT; s++) begin
+      int unsigned used;
+      used = 2 * (int'(ctl_q[8].modulation[s]) + 1);
+      for (int j = 0; j < LLR_LANES; j++) begin
+        keep_d[s*LLR_LANES+j] = j < used;
+      end
+      // The highest layer naming the stream wins, as in the reference model
+      for (int i = 0; i < N_ANT; i++) begin
+        if (int'(ctl_q[8].perm[i]) == s) begin
+          for (int j = 0; j < LLR_LANES; j++) begin
+            data_d[(s*LLR_LANES+j)*8+:8] = (j < used) ? 8'(signed'(layer_llr[i*LLR_LANES+j])) : '0;
+          end
+        end
+      end
+    end
+    if (ctl_q[8].err != DH_ERR_NONE || !any_path_q[8]) begin
+      data_d = '0;
+    end
+  end
+
+  // Output registers
+  logic [SLOT_W-1:0] llr_slot_q;
+  logic [LLR_DATA_W-1:0] llr_data_q;
+  logic [LLR_KEEP_W-1:0] llr_keep_q;
+  dh_err_e llr_err_q;
+
+  always_ff @(posedge clk_i) begin
+    llr_slot_q <= slot_q[Latency-2];
+    llr_data_q <= data_d;
+    llr_keep_q <= keep_d;
+    llr_err_q  <= ctl_q[8].err;
+  end
+
+  assign llr_valid_o = valid_q[Latency-1];
+  assign llr_slot_o  = llr_slot_q;
+  assign llr_data_o  = llr_data_q;
+  assign llr_keep_o  = llr_keep_q;
+  assign llr_err_o   = llr_err_q;
+
+  // Checks
+`ifndef SYNTHESIS
+  // Bits of the best path's symbols by stream lane, found apart from the lane selects
+  // Slot that wrote each parameter entry
+  logic [SLOT_W-1:0] param_slot_mem[LOCAL_SLOTS];
+
+  always_ff @(posedge clk_i) begin
+    if (param_valid_i) begin
+      param_slot_mem[param_slot_i[LSLOT_W-1:0]] <= param_slot_i;
+    end
+  end
+
+  dh_sym_t [N_ANT-1:0] s4_sym_q[K_MAX];
+  dh_sym_t [N_ANT-1:0] best_sym_q[5:8];
+  logic [NumLanes-1:0] expect_bit_d;
+  logic [NumLanes-1:0] expect_used_d;
+  logic [NumLanes-1:0] expect_bit_q;
+  logic [NumLanes-1:0] expect_used_q;
+  logic [NumLanes-1:0] sign_ok;
+  logic [NumLanes-1:0] mag_ok;
+  logic [K_MAX-1:0] list_valid;
+
+  always_ff @(posedge clk_i) begin
+    s4_sym_q <= s3_sym_q;
+    best_sym_q[5] <= '0;
+    for (int p = 0; p < K_MAX; p++) begin
+      if (best[p]) best_sym_q[5] <= s4_sym_q[p];
+    end
+    for (int s = 6; s <= 8; s++) begin
+      best_sym_q[s] <= best_sym_q[s-1];
+    end
+  end
+
+  always_comb begin
+    lane_bits_t bits;
+    bits          = '0;
+    expect_bit_d  = '0;
+    expect_used_d = '0;
+    for (int s = 0; s < N_ANT; s++) begin
+      for (int i = 0; i < N_ANT; i++) begin
+        if (int'(ctl_q[8].perm[i]) == s) begin
+          bits = label_bits(best_sym_q[8][i], ctl_q[8].modulation[s]);
+          for (int j = 0; j < LLR_LANES; j++) begin
+            expect_bit_d[s*LLR_LANES+j] = bits[j];
+            expect_used_d[s*LLR_LANES+j] = keep_d[s*LLR_LANES+j] && ctl_q[8].err == DH_ERR_NONE
+                && any_path_q[8];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    expect_bit_q  <= expect_bit_d;
+    expect_used_q <= expect_used_d;
+  end
+
+  always_comb begin
+    for (int l = 0; l < NumLanes; l++) begin
+      logic signed [7:0] llr;
+      llr        = llr_data_o[l*8+:8];
+      sign_ok[l] = (llr < 0) == expect_bit_q[l];
+      mag_ok[l]  = (llr >= 1 && llr <= 31) || (llr <= -1 && llr >= -31);
+    end
+    for (int p = 0; p < K_MAX; p++) begin
+      list_valid[p] = list_i[p].valid;
+    end
+  end
+`endif
+
+  `DH_ASSERT(ListHasParam_A, list_valid_i |-> pending_q[list_slot_i[LSLOT_W-1:0]])
+  `DH_ASSERT(ListSlotMatches_A,
+             list_valid_i |-> param_slot_mem[list_slot_i[LSLOT_W-1:0]] == list_slot_i)
+  // A parameter write may replace the entry whose list is being read in the same cycle
+  `DH_ASSERT(
+      ParamSlotFree_A,
+      param_valid_i |-> !pending_q[param_slot_i[LSLOT_W-1:0]] || (list_valid_i && list_slot_i[LSLOT_W-1:0] == param_slot_i[LSLOT_W-1:0]))
+  `DH_ASSERT(ListValidFirst_A,
+             list_valid_i |-> list_valid[0] && ((list_valid + 1'b1) & list_valid) == '0)
+  `DH_ASSERT(LlrSignIsBestBit_A, llr_valid_o |-> (sign_ok | ~expect_used_q) == '1)
+  `DH_ASSERT(LlrMagnitudeRange_A, llr_valid_o |-> (mag_ok | ~expect_used_q) == '1)
+  `DH_ASSERT_KNOWN(LlrValidKnown_A, llr_valid_o)
+  `DH_ASSERT_KNOWN(LlrKnown_A, llr_valid_o ? {llr_slot_o, llr_data_o, llr_keep_o, llr_err_o} : '0)
+  `DH_COVER(ClipUsed_C, valid_q[Latency-2] && ctl_q[8].err == DH_ERR_NONE && !(&has_counter_q[8]))
+  `DH_COVER(ErrorVector_C, llr_valid_o && llr_err_o != DH_ERR_NONE)
+
+endmodule
