@@ -169,6 +169,11 @@ module dh_rotate_preest
       hold_cfg_q  <= cfg_mem[rec_slot_i[LSLOT_W-1:0]];
       hold_err_q  <= rec_err_i;
       hold_slot_q <= rec_slot_i;
+    end else if (tap_valid_q[TapZProd]) begin
+      // Rows of Q^H move down as layers issue, so the multipliers read row 0 without a select
+      for (int i = 0; i < N_ANT - 1; i++) begin
+        hold_rec_q.qh[i] <= hold_rec_q.qh[i+1];
+      end
     end
   end
 
@@ -230,7 +235,7 @@ module dh_rotate_preest
     for (int r = 0; r < N_ANT; r++) begin
       dh_q_t  q;
       dh_iq_t y;
-      q = hold_rec_q.qh[tap_layer_q[TapZProd]][r];
+      q = hold_rec_q.qh[0][r];
       y = hold_y_q[r];
       z_ac_q[r] <= ZProdW'(q.re) * ZProdW'(y.re);
       z_bd_q[r] <= ZProdW'(q.im) * ZProdW'(y.im);
