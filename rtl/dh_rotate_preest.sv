@@ -137,7 +137,6 @@ module dh_rotate_preest
   dh_err_e                        hold_err_q;
   logic         [     SLOT_W-1:0] hold_slot_q;
   mod_vec_t                       hold_mods;
-  mod_vec_t                       late_mods_q;
 
   // Layer sequence
   logic         [    NumTaps-1:0] tap_valid_q;
@@ -178,12 +177,9 @@ module dh_rotate_preest
   end
 
   // The held record is replaced VEC_II cycles after it was taken at the earliest, so every tap that
-  // reads it directly must see the last layer by then. The grid step reads late_mods_q instead.
+  // reads it must see the last layer by then. Each multiplier's layer operands are selected one tap
+  // ahead into registers, which keeps the selects out of the multiply stages.
   assign hold_mods = layer_mods(hold_cfg_q.modulation, hold_rec_q.perm);
-
-  always_ff @(posedge clk_i) begin
-    late_mods_q <= hold_mods;
-  end
 
   // Issue layers 0 .. N_ANT-1 on consecutive cycles
   always_comb begin
@@ -270,7 +266,7 @@ module dh_rotate_preest
   end
 
   // Scale by 1/r_ii
-  logic [INVR_W-1:0] scale_inv_r;
+  logic [INVR_W-1:0] scale_inv_r_q;
   logic signed [ZtPartW-1:0] zt_lo_re_q;
   logic signed [ZtPartW-1:0] zt_hi_re_q;
   logic signed [ZtPartW-1:0] zt_lo_im_q;
@@ -284,9 +280,12 @@ module dh_rotate_preest
   logic signed [ZT_W-1:0] zt_re_q;
   logic signed [ZT_W-1:0] zt_im_q;
 
-  assign scale_inv_r = hold_rec_q.inv_r[tap_layer_q[TapScale]];
-  assign inv_lo_ext  = ZtPartW'({1'b0, scale_inv_r[InvLoW-1:0]});
-  assign inv_hi_ext  = ZtPartW'({1'b0, scale_inv_r[INVR_W-1:InvLoW]});
+  always_ff @(posedge clk_i) begin
+    scale_inv_r_q <= hold_rec_q.inv_r[tap_layer_q[TapScale-1]];
+  end
+
+  assign inv_lo_ext = ZtPartW'({1'b0, scale_inv_r_q[InvLoW-1:0]});
+  assign inv_hi_ext = ZtPartW'({1'b0, scale_inv_r_q[INVR_W-1:InvLoW]});
 
   always_ff @(posedge clk_i) begin
     zt_lo_re_q <= ZtPartW'(z_re_q) * inv_lo_ext;
@@ -304,7 +303,7 @@ module dh_rotate_preest
   end
 
   // Scale to the layer's grid
-  logic [KaW-1:0] grid_ka;
+  logic [KaW-1:0] grid_ka_q;
   logic signed [ZtgPartW-1:0] ka_lo_ext;
   logic signed [ZtgPartW-1:0] ka_hi_ext;
   logic signed [ZtgPartW-1:0] ztg_lo_re_q;
@@ -317,9 +316,12 @@ module dh_rotate_preest
   /* verilator lint_on UNUSEDSIGNAL */
   dh_cplx_e_t ztg_d;
 
-  assign grid_ka   = grid_scale(dh_mod_e'(late_mods_q[tap_layer_q[TapGrid]]));
-  assign ka_lo_ext = ZtgPartW'({1'b0, grid_ka[KaLoW-1:0]});
-  assign ka_hi_ext = ZtgPartW'({1'b0, grid_ka[KaW-1:KaLoW]});
+  always_ff @(posedge clk_i) begin
+    grid_ka_q <= grid_scale(dh_mod_e'(hold_mods[tap_layer_q[TapGrid-1]]));
+  end
+
+  assign ka_lo_ext = ZtgPartW'({1'b0, grid_ka_q[KaLoW-1:0]});
+  assign ka_hi_ext = ZtgPartW'({1'b0, grid_ka_q[KaW-1:KaLoW]});
 
   always_ff @(posedge clk_i) begin
     ztg_lo_re_q <= ZtgPartW'(zt_re_q) * ka_lo_ext;
@@ -336,6 +338,9 @@ module dh_rotate_preest
   // rho = rnd(r_off inv_r), rhog = rnd(rho kr); lane k holds j = i + 1 + k, zero past the last layer
 
   dh_roff_t [N_ANT-2:0] ratio_roff;
+  dh_roff_t [N_ANT-2:0] ratio_roff_q;
+  logic [KrW-1:0] ratio_kr[N_ANT-1];
+  logic [KrW-1:0] ratio_kr_q[N_ANT-1];
   logic signed [RhoPartW-1:0] rinv_lo_ext;
   logic signed [RhoPartW-1:0] rinv_hi_ext;
   logic signed [RhoPartW-1:0] rho_lo_re_q[N_ANT-1];
@@ -353,7 +358,7 @@ module dh_rotate_preest
   always_comb begin
     ratio_roff = '0;
     for (int li = 0; li < N_ANT; li++) begin
-      if (int'(tap_layer_q[TapScale]) == li) begin
+      if (int'(tap_layer_q[TapScale-1]) == li) begin
         for (int k = 0; li + 1 + k < N_ANT; k++) begin
           ratio_roff[k] = hold_rec_q.r_off[tri_index(li, li+1+k)];
         end
@@ -361,15 +366,15 @@ module dh_rotate_preest
     end
   end
 
-  assign rinv_lo_ext = RhoPartW'({1'b0, scale_inv_r[InvLoW-1:0]});
-  assign rinv_hi_ext = RhoPartW'({1'b0, scale_inv_r[INVR_W-1:InvLoW]});
+  assign rinv_lo_ext = RhoPartW'({1'b0, scale_inv_r_q[InvLoW-1:0]});
+  assign rinv_hi_ext = RhoPartW'({1'b0, scale_inv_r_q[INVR_W-1:InvLoW]});
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < N_ANT - 1; k++) begin
-      rho_lo_re_q[k] <= RhoPartW'(ratio_roff[k].re) * rinv_lo_ext;
-      rho_hi_re_q[k] <= RhoPartW'(ratio_roff[k].re) * rinv_hi_ext;
-      rho_lo_im_q[k] <= RhoPartW'(ratio_roff[k].im) * rinv_lo_ext;
-      rho_hi_im_q[k] <= RhoPartW'(ratio_roff[k].im) * rinv_hi_ext;
+      rho_lo_re_q[k] <= RhoPartW'(ratio_roff_q[k].re) * rinv_lo_ext;
+      rho_hi_re_q[k] <= RhoPartW'(ratio_roff_q[k].re) * rinv_hi_ext;
+      rho_lo_im_q[k] <= RhoPartW'(ratio_roff_q[k].im) * rinv_lo_ext;
+      rho_hi_im_q[k] <= RhoPartW'(ratio_roff_q[k].im) * rinv_hi_ext;
     end
   end
 
@@ -389,19 +394,28 @@ module dh_rotate_preest
   end
 
   // Ratio of grid factors between layer i and layer j
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     for (int k = 0; k < N_ANT - 1; k++) begin
-      logic [KrW-1:0] kr;
-      logic signed [RhogPartW-1:0] kr_lo_ext;
-      logic signed [RhogPartW-1:0] kr_hi_ext;
-      kr = '0;
+      ratio_kr[k] = '0;
       for (int li = 0; li + 1 + k < N_ANT; li++) begin
-        if (int'(tap_layer_q[TapGrid]) == li) begin
-          kr = scale_ratio(dh_mod_e'(late_mods_q[li]), dh_mod_e'(late_mods_q[li+1+k]));
+        if (int'(tap_layer_q[TapGrid-1]) == li) begin
+          ratio_kr[k] = scale_ratio(dh_mod_e'(hold_mods[li]), dh_mod_e'(hold_mods[li+1+k]));
         end
       end
-      kr_lo_ext = RhogPartW'({1'b0, kr[KrLoW-1:0]});
-      kr_hi_ext = RhogPartW'({1'b0, kr[KrW-1:KrLoW]});
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ratio_roff_q <= ratio_roff;
+    ratio_kr_q   <= ratio_kr;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < N_ANT - 1; k++) begin
+      logic signed [RhogPartW-1:0] kr_lo_ext;
+      logic signed [RhogPartW-1:0] kr_hi_ext;
+      kr_lo_ext = RhogPartW'({1'b0, ratio_kr_q[k][KrLoW-1:0]});
+      kr_hi_ext = RhogPartW'({1'b0, ratio_kr_q[k][KrW-1:KrLoW]});
       rhog_lo_re_q[k] <= RhogPartW'(rho_re_q[k]) * kr_lo_ext;
       rhog_hi_re_q[k] <= RhogPartW'(rho_re_q[k]) * kr_hi_ext;
       rhog_lo_im_q[k] <= RhogPartW'(rho_im_q[k]) * kr_lo_ext;
@@ -426,11 +440,11 @@ module dh_rotate_preest
 
   // weight = usat(rnd(r_diag^2 ia2, 28), 24), corr = usat(rnd(nvar ia2, 16), 20)
 
-  logic [RD_W-1:0] square_rdiag;
+  logic [RD_W-1:0] square_rdiag_q;
   logic [SqPartW-1:0] sq_lo_q;
   logic [SqPartW-1:0] sq_hi_q;
   logic [SqW-1:0] sq_q;
-  logic [Ia2W-1:0] ratio_ia2;
+  logic [Ia2W-1:0] ratio_ia2_q;
   logic [WtPartW-1:0] wt_lo_q;
   logic [WtPartW-1:0] wt_hi_q;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -447,22 +461,26 @@ module dh_rotate_preest
   logic [CorrFullW-CorrShift-1:0] corr_rounded;
   logic [CORR_W-1:0] corr_q;
 
-  assign square_rdiag = hold_rec_q.r_diag[tap_layer_q[TapZRound]];
+  always_ff @(posedge clk_i) begin
+    square_rdiag_q <= hold_rec_q.r_diag[tap_layer_q[TapZRound-1]];
+  end
 
   always_ff @(posedge clk_i) begin
-    sq_lo_q <= SqPartW'(square_rdiag) * SqPartW'(square_rdiag[RdLoW-1:0]);
-    sq_hi_q <= SqPartW'(square_rdiag) * SqPartW'(square_rdiag[RD_W-1:RdLoW]);
+    sq_lo_q <= SqPartW'(square_rdiag_q) * SqPartW'(square_rdiag_q[RdLoW-1:0]);
+    sq_hi_q <= SqPartW'(square_rdiag_q) * SqPartW'(square_rdiag_q[RD_W-1:RdLoW]);
   end
 
   always_ff @(posedge clk_i) begin
     sq_q <= (SqW'(sq_hi_q) << RdLoW) + SqW'(sq_lo_q);
   end
 
-  assign ratio_ia2 = inv_energy(dh_mod_e'(hold_mods[tap_layer_q[TapRatio]]));
+  always_ff @(posedge clk_i) begin
+    ratio_ia2_q <= inv_energy(dh_mod_e'(hold_mods[tap_layer_q[TapRatio-1]]));
+  end
 
   always_ff @(posedge clk_i) begin
-    wt_lo_q <= WtPartW'(sq_q) * WtPartW'(ratio_ia2[Ia2LoW-1:0]);
-    wt_hi_q <= WtPartW'(sq_q) * WtPartW'(ratio_ia2[Ia2W-1:Ia2LoW]);
+    wt_lo_q <= WtPartW'(sq_q) * WtPartW'(ratio_ia2_q[Ia2LoW-1:0]);
+    wt_hi_q <= WtPartW'(sq_q) * WtPartW'(ratio_ia2_q[Ia2W-1:Ia2LoW]);
   end
 
   // The 56-bit sum is split at the rounding point over two stages
@@ -479,8 +497,8 @@ module dh_rotate_preest
   assign weight_d = (wt_high > WtHighW'({WT_W{1'b1}})) ? {WT_W{1'b1}} : wt_high[WT_W-1:0];
 
   always_ff @(posedge clk_i) begin
-    corr_lo_q <= CorrPartW'(hold_rec_q.nvar) * CorrPartW'(ratio_ia2[Ia2LoW-1:0]);
-    corr_hi_q <= CorrPartW'(hold_rec_q.nvar) * CorrPartW'(ratio_ia2[Ia2W-1:Ia2LoW]);
+    corr_lo_q <= CorrPartW'(hold_rec_q.nvar) * CorrPartW'(ratio_ia2_q[Ia2LoW-1:0]);
+    corr_hi_q <= CorrPartW'(hold_rec_q.nvar) * CorrPartW'(ratio_ia2_q[Ia2W-1:Ia2LoW]);
   end
 
   assign corr_full = (CorrFullW'(corr_hi_q) << Ia2LoW) + CorrFullW'(corr_lo_q)
