@@ -1,0 +1,476 @@
+// One step (layer ROW) of the Cholesky factorization and forward substitution for Q
+//
+// We receive the pivot d = S[ROW][ROW] at offset 0 and floor it, take the integer square root and
+// the reciprocal 2^28 / r_diag by digit recurrence, then scale the pivot row of S into r_off and
+// the pivot column of T into q, one complex item per cycle through a shared scaler. Two update
+// lanes then apply the rank-one correction to the trailing S (conj(r) r) and T (r q) and write the
+// results into the next step's storage, the next pivot first, so the next step starts PERIOD
+// cycles after this one. Everything runs at fixed offsets from the token of the tone, and the
+// storage is banked by tone parity because a value lives up to two tone intervals.
+`include "dh_assert.svh"
+
+module dh_chan_column_step
+  import dh_pkg::*;
+#(
+    parameter int unsigned ROW    = 0,
+    parameter int unsigned BASE   = 6,
+    parameter int unsigned TOK_N  = 128,
+    parameter int unsigned TONE_SLOT_W = 3,
+    parameter int unsigned S_W    = 43,
+    parameter int unsigned T_W    = 38,
+    localparam int unsigned N_TRI = N_ANT * (N_ANT + 1) / 2
+) (
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic        [      TOK_N-1:0]                  tok_valid_i,
+    input  logic        [      TOK_N-1:0][TONE_SLOT_W-1:0] tok_slot_i,
+    // pivot at offset 0
+    input  logic signed [        S_W-1:0]                  d_i,
+    // storage writes from the previous step or the Gram unit
+    input  logic        [      N_TRI-1:0]                  s_wr_en_i,
+    input  logic                                           s_wr_bank_i,
+    input  logic        [      N_TRI-1:0][        S_W-1:0] s_wr_re_i,
+    input  logic        [      N_TRI-1:0][        S_W-1:0] s_wr_im_i,
+    input  logic        [N_ANT*N_ANT-1:0]                  t_wr_en_i,
+    input  logic                                           t_wr_bank_i,
+    input  logic        [N_ANT*N_ANT-1:0][        T_W-1:0] t_wr_re_i,
+    input  logic        [N_ANT*N_ANT-1:0][        T_W-1:0] t_wr_im_i,
+    // next pivot and writes into the next step's storage
+    output logic signed [        S_W-1:0]                  d_o,
+    output logic        [      N_TRI-1:0]                  next_s_en_o,
+    output logic                                           next_s_bank_o,
+    output logic signed [        S_W-1:0]                  next_s_re_o,
+    output logic signed [        S_W-1:0]                  next_s_im_o,
+    output logic        [N_ANT*N_ANT-1:0]                  next_t_en_o,
+    output logic                                           next_t_bank_o,
+    output logic signed [        T_W-1:0]                  next_t_re_o,
+    output logic signed [        T_W-1:0]                  next_t_im_o,
+    // record fields of this layer
+    output logic                                           rdiag_wr_o,
+    output logic        [TONE_SLOT_W-1:0]                  rdiag_slot_o,
+    output logic        [       RD_W-1:0]                  rdiag_o,
+    output logic                                           invr_wr_o,
+    output logic        [TONE_SLOT_W-1:0]                  invr_slot_o,
+    output logic        [     INVR_W-1:0]                  invr_o,
+    output logic        [      N_ANT-1:0]                  roff_wr_o,
+    output logic        [TONE_SLOT_W-1:0]                  roff_slot_o,
+    output dh_roff_t                                       roff_o,
+    output logic        [      N_ANT-1:0]                  q_wr_o,
+    output logic        [TONE_SLOT_W-1:0]                  q_slot_o,
+    output dh_q_t                                          q_o
+);
+
+  // Schedule (offsets from BASE)
+  localparam int unsigned RADICAND_W = 2 * RD_W;
+  localparam int unsigned OFF_DIV = RADICAND_W / 4;
+  localparam int unsigned OFF_INV = OFF_DIV + INVR_W / 2;
+  localparam int unsigned OFF_OUT = OFF_INV + 4;
+  localparam int unsigned PERIOD = OFF_OUT + 3;
+  localparam int unsigned N_TRAIL = N_ANT - 1 - ROW;
+  localparam int unsigned N_SCALE = N_TRAIL + N_ANT;
+  localparam int unsigned N_LANE_A = N_TRAIL * (N_TRAIL + 1) / 2;
+  localparam int unsigned R_SLOTS = (N_TRAIL > 0) ? N_TRAIL : 1;
+  localparam int unsigned OP_W = 38;
+  localparam int unsigned DIVIDEND_W = 29;
+
+  // Upper-triangle index of S[j][l], j <= l
+  function automatic int unsigned upper_index(input int unsigned j, input int unsigned l);
+    return l * (l + 1) / 2 + j;
+  endfunction
+
+  // Lane A walks the trailing triangle row by row: item -> (j, l)
+  function automatic int unsigned lane_a_row(input int unsigned item);
+    int unsigned count;
+    count = 0;
+    for (int unsigned j = ROW + 1; j < N_ANT; j++) begin
+      for (int unsigned l = j; l < N_ANT; l++) begin
+        if (count == item) begin
+          return j;
+        end
+        count++;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int unsigned lane_a_col(input int unsigned item);
+    int unsigned count;
+    count = 0;
+    for (int unsigned j = ROW + 1; j < N_ANT; j++) begin
+      for (int unsigned l = j; l < N_ANT; l++) begin
+        if (count == item) begin
+          return l;
+        end
+        count++;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Clamp to the scaler's operand width; saturation of the scaled result is unchanged by it
+  function automatic logic signed [OP_W-1:0] clamp_operand(input logic signed [S_W-1:0] value);
+    logic signed [S_W-1:0] high;
+    logic signed [S_W-1:0] low;
+    high = S_W'((64'sd1 <<< (OP_W - 1)) - 1);
+    low  = ~high;
+    if (value > high) begin
+      return OP_W'(high);
+    end else if (value < low) begin
+      return OP_W'(low);
+    end
+    return OP_W'(value);
+  endfunction
+
+  function automatic logic tok(input int unsigned offset);
+    return tok_valid_i[BASE+offset];
+  endfunction
+
+  function automatic logic bank(input int unsigned offset);
+    return tok_slot_i[BASE+offset][0];
+  endfunction
+
+  // Storage of S and T for this step, banked by tone parity
+  logic signed [S_W-1:0] s_re_q[2][N_TRI];
+  logic signed [S_W-1:0] s_im_q[2][N_TRI];
+  logic signed [T_W-1:0] t_re_q[2][N_ANT*N_ANT];
+  logic signed [T_W-1:0] t_im_q[2][N_ANT*N_ANT];
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned e = 0; e < N_TRI; e++) begin
+      if (s_wr_en_i[e]) begin
+        s_re_q[s_wr_bank_i][e] <= s_wr_re_i[e];
+        s_im_q[s_wr_bank_i][e] <= s_wr_im_i[e];
+      end
+    end
+    for (int unsigned e = 0; e < N_ANT * N_ANT; e++) begin
+      if (t_wr_en_i[e]) begin
+        t_re_q[t_wr_bank_i][e] <= t_wr_re_i[e];
+        t_im_q[t_wr_bank_i][e] <= t_wr_im_i[e];
+      end
+    end
+  end
+
+  // Pivot floor and square root
+  logic                  floored;
+  logic [RADICAND_W-1:0] radicand;
+  logic [      RD_W-1:0] root;
+  logic [      RD_W+1:0] root3;
+  logic                  root_floored;
+
+  assign floored  = (d_i < $signed(S_W'(FLOOR2)));
+  assign radicand = floored ? RADICAND_W'(FLOOR2) : d_i[RADICAND_W-1:0];
+
+  dh_isqrt #(
+      .RADICAND_W(RADICAND_W),
+      .AUX_W     (1)
+  ) u_isqrt (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (tok(0)),
+      .radicand_i(radicand),
+      .aux_i     (floored),
+      .root_o    (root),
+      .root3_o   (root3),
+      .aux_o     (root_floored)
+  );
+
+  // Reciprocal of the diagonal
+  logic [INVR_W-1:0] recip;
+  logic              recip_floored;
+
+  dh_divider #(
+      .DIVIDEND_W(DIVIDEND_W),
+      .DIVISOR_W (RD_W),
+      .QUOTIENT_W(INVR_W),
+      .AUX_W     (1)
+  ) u_recip (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (tok(OFF_DIV)),
+      .dividend_i(DIVIDEND_W'(1) << 28),
+      .divisor_i (root),
+      .divisor3_i(root3),
+      .aux_i     (root_floored),
+      .quotient_o(recip),
+      .aux_o     (recip_floored)
+  );
+
+  // The divider is restarted by the next tone before the last item is scaled, so we hold it
+  logic [INVR_W-1:0] recip_hold_q;
+  logic              floor_hold_q;
+  logic [INVR_W-1:0] recip_used;
+
+  always_ff @(posedge clk_i) begin
+    if (tok(OFF_INV)) begin
+      recip_hold_q <= recip;
+      floor_hold_q <= recip_floored;
+    end
+  end
+
+  assign recip_used = tok(OFF_INV) ? recip : recip_hold_q;
+
+  // Scaler operand: pivot row of S, then pivot column of T
+  logic signed [OP_W-1:0] operand_re_q;
+  logic signed [OP_W-1:0] operand_im_q;
+  logic                   narrow_q;
+  logic signed [ S_W-1:0] pick_re;
+  logic signed [ S_W-1:0] pick_im;
+  logic                   pick_narrow;
+
+  always_comb begin
+    pick_re     = '0;
+    pick_im     = '0;
+    pick_narrow = 1'b0;
+    for (int c = 0; c < int'(N_SCALE); c++) begin
+      if (tok(OFF_INV - 1 + c)) begin
+        if (c < int'(N_TRAIL)) begin
+          pick_re = s_re_q[bank(OFF_INV-1+c)][upper_index(ROW, ROW+1+c)];
+          pick_im = s_im_q[bank(OFF_INV-1+c)][upper_index(ROW, ROW+1+c)];
+        end else begin
+          pick_re     = S_W'(t_re_q[bank(OFF_INV-1+c)][ROW*N_ANT+c-N_TRAIL]);
+          pick_im     = S_W'(t_im_q[bank(OFF_INV-1+c)][ROW*N_ANT+c-N_TRAIL]);
+          pick_narrow = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    operand_re_q <= clamp_operand(pick_re);
+    operand_im_q <= clamp_operand(pick_im);
+    narrow_q     <= pick_narrow;
+  end
+
+  logic signed [RO_W-1:0] scaled_re;
+  logic signed [RO_W-1:0] scaled_im;
+
+  dh_chan_scale #(
+      .OP_W    (OP_W),
+      .RECIP_W (INVR_W),
+      .OUT_W   (RO_W),
+      .NARROW_W(Q_W)
+  ) u_scale (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .operand_re_i(operand_re_q),
+      .operand_im_i(operand_im_q),
+      .recip_i     (recip_used),
+      .narrow_i    (narrow_q),
+      .result_re_o (scaled_re),
+      .result_im_o (scaled_im)
+  );
+
+  // Scaled items: r_off of the pivot row, then q (zero when the floor applied)
+  dh_q_t q_value;
+
+  assign q_value.re = floor_hold_q ? '0 : scaled_re[Q_W-1:0];
+  assign q_value.im = floor_hold_q ? '0 : scaled_im[Q_W-1:0];
+
+  // Record writes
+  always_comb begin
+    rdiag_wr_o   = tok(OFF_DIV);
+    rdiag_slot_o = tok_slot_i[BASE+OFF_DIV];
+    rdiag_o      = root;
+    invr_wr_o    = tok(OFF_INV);
+    invr_slot_o  = tok_slot_i[BASE+OFF_INV];
+    invr_o       = recip;
+    roff_wr_o    = '0;
+    roff_slot_o  = '0;
+    q_wr_o       = '0;
+    q_slot_o     = '0;
+    for (int c = 0; c < int'(N_SCALE); c++) begin
+      if (tok(OFF_OUT + c)) begin
+        if (c < int'(N_TRAIL)) begin
+          roff_wr_o[ROW+1+c] = 1'b1;
+          roff_slot_o        = tok_slot_i[BASE+OFF_OUT+c];
+        end else begin
+          q_wr_o[c-N_TRAIL] = 1'b1;
+          q_slot_o          = tok_slot_i[BASE+OFF_OUT+c];
+        end
+      end
+    end
+    roff_o.re = scaled_re;
+    roff_o.im = scaled_im;
+    q_o       = q_value;
+  end
+
+  if (N_TRAIL > 0) begin : g_update
+    // Scaled values kept for the update lanes, with a bypass in the cycle they appear
+    logic signed [RO_W-1:0] r_re_q[R_SLOTS];
+    logic signed [RO_W-1:0] r_im_q[R_SLOTS];
+    logic signed [ Q_W-1:0] q_re_q[  N_ANT];
+    logic signed [ Q_W-1:0] q_im_q[  N_ANT];
+    logic signed [RO_W-1:0] r_re  [R_SLOTS];
+    logic signed [RO_W-1:0] r_im  [R_SLOTS];
+    logic signed [ Q_W-1:0] q_re  [  N_ANT];
+    logic signed [ Q_W-1:0] q_im  [  N_ANT];
+
+    always_ff @(posedge clk_i) begin
+      for (int unsigned c = 0; c < N_TRAIL; c++) begin
+        if (tok(OFF_OUT + c)) begin
+          r_re_q[c] <= scaled_re;
+          r_im_q[c] <= scaled_im;
+        end
+      end
+      for (int unsigned r = 0; r < N_ANT; r++) begin
+        if (tok(OFF_OUT + N_TRAIL + r)) begin
+          q_re_q[r] <= q_value.re;
+          q_im_q[r] <= q_value.im;
+        end
+      end
+    end
+
+    always_comb begin
+      for (int unsigned c = 0; c < N_TRAIL; c++) begin
+        r_re[c] = tok(OFF_OUT + c) ? scaled_re : r_re_q[c];
+        r_im[c] = tok(OFF_OUT + c) ? scaled_im : r_im_q[c];
+      end
+      for (int unsigned r = 0; r < N_ANT; r++) begin
+        q_re[r] = tok(OFF_OUT + N_TRAIL + r) ? q_value.re : q_re_q[r];
+        q_im[r] = tok(OFF_OUT + N_TRAIL + r) ? q_value.im : q_im_q[r];
+      end
+    end
+
+    // Lane A: S[j][l] - conj(r[j]) r[l], next pivot first
+    logic signed [ S_W-1:0] a_acc_re;
+    logic signed [ S_W-1:0] a_acc_im;
+    logic signed [RO_W-1:0] a_u_re;
+    logic signed [RO_W-1:0] a_u_im;
+    logic signed [RO_W-1:0] a_v_re;
+    logic signed [RO_W-1:0] a_v_im;
+    logic signed [ S_W-1:0] a_result_re;
+    logic signed [ S_W-1:0] a_result_im;
+
+    always_comb begin
+      a_acc_re = '0;
+      a_acc_im = '0;
+      a_u_re   = '0;
+      a_u_im   = '0;
+      a_v_re   = '0;
+      a_v_im   = '0;
+      for (int unsigned i = 0; i < N_LANE_A; i++) begin
+        if (tok(OFF_OUT + i)) begin
+          a_acc_re = s_re_q[bank(OFF_OUT+i)][upper_index(lane_a_row(i), lane_a_col(i))];
+          a_acc_im = s_im_q[bank(OFF_OUT+i)][upper_index(lane_a_row(i), lane_a_col(i))];
+          a_u_re   = r_re[lane_a_row(i)-ROW-1];
+          a_u_im   = r_im[lane_a_row(i)-ROW-1];
+          a_v_re   = r_re[lane_a_col(i)-ROW-1];
+          a_v_im   = r_im[lane_a_col(i)-ROW-1];
+        end
+      end
+    end
+
+    dh_chan_update #(
+        .ACC_W(S_W),
+        .U_W  (RO_W),
+        .V_W  (RO_W),
+        .CONJ (1'b1)
+    ) u_lane_a (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .acc_re_i   (a_acc_re),
+        .acc_im_i   (a_acc_im),
+        .u_re_i     (a_u_re),
+        .u_im_i     (a_u_im),
+        .v_re_i     (a_v_re),
+        .v_im_i     (a_v_im),
+        .result_re_o(a_result_re),
+        .result_im_o(a_result_im)
+    );
+
+    // Lane B: T[j][r] - r[j] q[r], column by column
+    logic signed [ T_W-1:0] b_acc_re;
+    logic signed [ T_W-1:0] b_acc_im;
+    logic signed [RO_W-1:0] b_u_re;
+    logic signed [RO_W-1:0] b_u_im;
+    logic signed [ Q_W-1:0] b_v_re;
+    logic signed [ Q_W-1:0] b_v_im;
+    logic signed [ T_W-1:0] b_result_re;
+    logic signed [ T_W-1:0] b_result_im;
+
+    always_comb begin
+      b_acc_re = '0;
+      b_acc_im = '0;
+      b_u_re   = '0;
+      b_u_im   = '0;
+      b_v_re   = '0;
+      b_v_im   = '0;
+      for (int unsigned j = ROW + 1; j < N_ANT; j++) begin
+        for (int unsigned r = 0; r < N_ANT; r++) begin
+          if (tok(OFF_OUT + N_TRAIL + (j - ROW - 1) * N_ANT + r)) begin
+            b_acc_re = t_re_q[bank(OFF_OUT+N_TRAIL+(j-ROW-1)*N_ANT+r)][j*N_ANT+r];
+            b_acc_im = t_im_q[bank(OFF_OUT+N_TRAIL+(j-ROW-1)*N_ANT+r)][j*N_ANT+r];
+            b_u_re   = r_re[j-ROW-1];
+            b_u_im   = r_im[j-ROW-1];
+            b_v_re   = q_re[r];
+            b_v_im   = q_im[r];
+          end
+        end
+      end
+    end
+
+    dh_chan_update #(
+        .ACC_W(T_W),
+        .U_W  (RO_W),
+        .V_W  (Q_W),
+        .CONJ (1'b0)
+    ) u_lane_b (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .acc_re_i   (b_acc_re),
+        .acc_im_i   (b_acc_im),
+        .u_re_i     (b_u_re),
+        .u_im_i     (b_u_im),
+        .v_re_i     (b_v_re),
+        .v_im_i     (b_v_im),
+        .result_re_o(b_result_re),
+        .result_im_o(b_result_im)
+    );
+
+    // Writes into the next step's storage
+    always_comb begin
+      next_s_en_o   = '0;
+      next_s_bank_o = 1'b0;
+      for (int unsigned i = 1; i < N_LANE_A; i++) begin
+        if (tok(OFF_OUT + i + 3)) begin
+          next_s_en_o[upper_index(lane_a_row(i), lane_a_col(i))] = 1'b1;
+          next_s_bank_o = bank(OFF_OUT + i + 3);
+        end
+      end
+      next_t_en_o   = '0;
+      next_t_bank_o = 1'b0;
+      for (int unsigned j = ROW + 1; j < N_ANT; j++) begin
+        for (int unsigned r = 0; r < N_ANT; r++) begin
+          if (tok(OFF_OUT + N_TRAIL + (j - ROW - 1) * N_ANT + r + 3)) begin
+            next_t_en_o[j*N_ANT+r] = 1'b1;
+            next_t_bank_o = bank(OFF_OUT + N_TRAIL + (j - ROW - 1) * N_ANT + r + 3);
+          end
+        end
+      end
+    end
+
+    assign d_o         = a_result_re;
+    assign next_s_re_o = a_result_re;
+    assign next_s_im_o = a_result_im;
+    assign next_t_re_o = b_result_re;
+    assign next_t_im_o = b_result_im;
+
+    // The next pivot is real
+    `DH_ASSERT(PivotReal, tok(PERIOD) |-> (a_result_im == '0))
+  end else begin : g_last
+    assign d_o           = '0;
+    assign next_s_en_o   = '0;
+    assign next_s_bank_o = 1'b0;
+    assign next_s_re_o   = '0;
+    assign next_s_im_o   = '0;
+    assign next_t_en_o   = '0;
+    assign next_t_bank_o = 1'b0;
+    assign next_t_re_o   = '0;
+    assign next_t_im_o   = '0;
+  end
+
+  // A non-floored pivot always fits the square root's radicand
+  `DH_ASSERT(RadicandFits, (tok(0) && !floored) |-> (d_i < $signed(S_W'(1) << RADICAND_W)))
+  `DH_ASSERT(DiagonalAtFloor, tok(OFF_DIV) |-> (root >= RD_W'(128)))
+
+endmodule

@@ -1,0 +1,463 @@
+// Column energies, sort, Gram matrix, layer gains and noise reciprocal of one tone
+//
+// One array of 2 N^2 multipliers is used for N cycles per tone: first the squares of every
+// element (the Gram diagonal, which is also the column energy plus the noise term), then N/2
+// off-diagonal entries per cycle. The diagonal is sorted as soon as it is summed, which gives the
+// permutation and the first pivot early. The permuted Gram matrix and the permuted columns of H
+// (times 2^14) are then written into the storage of the first column step, and the gains and
+// 1/nvar come from digit-recurrence dividers off the critical path.
+`include "dh_assert.svh"
+
+module dh_chan_gram
+  import dh_pkg::*;
+#(
+    parameter  int unsigned TOK_N       = 128,
+    parameter  int unsigned TONE_SLOT_W = 3,
+    parameter  int unsigned S_W         = 43,
+    parameter  int unsigned T_W         = 38,
+    parameter  int unsigned S_COPY      = 8,
+    parameter  int unsigned T_COPY      = 16,
+    parameter  int unsigned PIVOT_OFF   = 6,
+    localparam int unsigned N_TRI       = N_ANT * (N_ANT + 1) / 2
+) (
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic        [      TOK_N-1:0]                  tok_valid_i,
+    input  logic        [      TOK_N-1:0][TONE_SLOT_W-1:0] tok_slot_i,
+    input  dh_iq_t      [      N_ANT-1:0][      N_ANT-1:0] tone_h_i,
+    input  logic        [     NVAR_W-1:0]                  tone_nvar_i,
+    // first pivot at PIVOT_OFF
+    output logic signed [        S_W-1:0]                  d_o,
+    // storage writes of the first column step
+    output logic        [      N_TRI-1:0]                  s_wr_en_o,
+    output logic                                           s_wr_bank_o,
+    output logic        [      N_TRI-1:0][        S_W-1:0] s_wr_re_o,
+    output logic        [      N_TRI-1:0][        S_W-1:0] s_wr_im_o,
+    output logic        [N_ANT*N_ANT-1:0]                  t_wr_en_o,
+    output logic                                           t_wr_bank_o,
+    output logic        [N_ANT*N_ANT-1:0][        T_W-1:0] t_wr_re_o,
+    output logic        [N_ANT*N_ANT-1:0][        T_W-1:0] t_wr_im_o,
+    // record fields
+    output logic                                           perm_wr_o,
+    output logic        [TONE_SLOT_W-1:0]                  perm_slot_o,
+    output logic        [      N_ANT-1:0][      ANT_W-1:0] perm_o,
+    output logic                                           gain_wr_o,
+    output logic        [TONE_SLOT_W-1:0]                  gain_slot_o,
+    output logic        [      N_ANT-1:0][     GAIN_W-1:0] gain_o,
+    output logic        [     INVN_W-1:0]                  inv_nvar_o
+);
+
+  localparam int unsigned N_LANE = N_ANT;
+  localparam int unsigned N_PROD = 2 * N_ANT;
+  localparam int unsigned N_GROUP = N_ANT;
+  localparam int unsigned N_PAIR = N_ANT * (N_ANT - 1) / 2;
+  localparam int unsigned PAIRS_PER_GROUP = N_ANT / 2;
+  localparam int unsigned PROD_W = 2 * IQ_W;
+  localparam int unsigned G_W = 33 + $clog2(N_ANT);
+  localparam int unsigned LO_W = G_W / 2;
+  localparam int unsigned HI_W = G_W - LO_W;
+  localparam int unsigned CARRY_W = $clog2(N_PROD + 1) + 1;
+  localparam int unsigned ELEM_W = 32;
+  localparam int unsigned N_ELEM = N_ANT * N_ANT;
+  localparam int unsigned LEVELS = $clog2(N_ELEM);
+  localparam int unsigned ENERGY_W = 32 + $clog2(N_ANT);
+  localparam int unsigned DIVIDEND_W = ENERGY_W + 12;
+  localparam int unsigned GAIN_Q_W = 24;
+  localparam int unsigned MAX_OFF = 3 + LEVELS;
+  localparam int unsigned START_OFF = MAX_OFF + 1;
+  localparam int unsigned GAIN_START = (START_OFF > PIVOT_OFF + 1) ? START_OFF : PIVOT_OFF + 1;
+  localparam int unsigned GAIN_OFF = GAIN_START + GAIN_Q_W / 2;
+
+  // Gram pair p -> (i, j), i < j, row by row
+  function automatic int unsigned pair_row(input int unsigned pair);
+    int unsigned count;
+    count = 0;
+    for (int unsigned i = 0; i < N_ANT; i++) begin
+      for (int unsigned j = i + 1; j < N_ANT; j++) begin
+        if (count == pair) begin
+          return i;
+        end
+        count++;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int unsigned pair_col(input int unsigned pair);
+    int unsigned count;
+    count = 0;
+    for (int unsigned i = 0; i < N_ANT; i++) begin
+      for (int unsigned j = i + 1; j < N_ANT; j++) begin
+        if (count == pair) begin
+          return j;
+        end
+        count++;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int unsigned pair_index(input int unsigned i, input int unsigned j);
+    int unsigned count;
+    count = 0;
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      for (int unsigned b = a + 1; b < N_ANT; b++) begin
+        if ((a == i) && (b == j)) begin
+          return count;
+        end
+        count++;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int unsigned upper_index(input int unsigned j, input int unsigned l);
+    return l * (l + 1) / 2 + j;
+  endfunction
+
+  // Input hold
+  dh_iq_t [ N_ANT-1:0][N_ANT-1:0] h_q;
+  logic   [NVAR_W-1:0]            nvar_q;
+  logic   [NVAR_W+1:0]            nvar3_q;
+
+  always_ff @(posedge clk_i) begin
+    if (tok_valid_i[0]) begin
+      h_q    <= tone_h_i;
+      nvar_q <= tone_nvar_i;
+    end
+    if (tok_valid_i[1]) begin
+      nvar3_q <= (NVAR_W + 2)'(nvar_q) * (NVAR_W + 2)'(3);
+    end
+  end
+
+  // Multiplier operands per group: lane c sums N_PROD products
+  logic signed [IQ_W-1:0] mul_a      [N_LANE][N_PROD];
+  logic signed [IQ_W-1:0] mul_b      [N_LANE][N_PROD];
+  logic                   mul_minus  [N_LANE][N_PROD];
+  logic                   diag_group;
+
+  always_comb begin
+    diag_group = tok_valid_i[1];
+    for (int unsigned lane = 0; lane < N_LANE; lane++) begin
+      for (int unsigned p = 0; p < N_PROD; p++) begin
+        mul_a[lane][p]     = '0;
+        mul_b[lane][p]     = '0;
+        mul_minus[lane][p] = 1'b0;
+      end
+    end
+    for (int unsigned g = 0; g < N_GROUP; g++) begin
+      if (tok_valid_i[1+g]) begin
+        for (int unsigned lane = 0; lane < N_LANE; lane++) begin
+          for (int unsigned r = 0; r < N_ANT; r++) begin
+            if (g == 0) begin
+              mul_a[lane][2*r]   = h_q[lane][r].re;
+              mul_b[lane][2*r]   = h_q[lane][r].re;
+              mul_a[lane][2*r+1] = h_q[lane][r].im;
+              mul_b[lane][2*r+1] = h_q[lane][r].im;
+            end else if (lane % 2 == 0) begin
+              // real part: ai.re aj.re + ai.im aj.im
+              mul_a[lane][2*r]   = h_q[pair_row((g-1)*PAIRS_PER_GROUP+lane/2)][r].re;
+              mul_b[lane][2*r]   = h_q[pair_col((g-1)*PAIRS_PER_GROUP+lane/2)][r].re;
+              mul_a[lane][2*r+1] = h_q[pair_row((g-1)*PAIRS_PER_GROUP+lane/2)][r].im;
+              mul_b[lane][2*r+1] = h_q[pair_col((g-1)*PAIRS_PER_GROUP+lane/2)][r].im;
+            end else begin
+              // imaginary part: ai.re aj.im - ai.im aj.re
+              mul_a[lane][2*r] = h_q[pair_row((g-1)*PAIRS_PER_GROUP+lane/2)][r].re;
+              mul_b[lane][2*r] = h_q[pair_col((g-1)*PAIRS_PER_GROUP+lane/2)][r].im;
+              mul_a[lane][2*r+1] = h_q[pair_row((g-1)*PAIRS_PER_GROUP+lane/2)][r].im;
+              mul_b[lane][2*r+1] = h_q[pair_col((g-1)*PAIRS_PER_GROUP+lane/2)][r].re;
+              mul_minus[lane][2*r+1] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Products
+  logic signed [PROD_W-1:0] prod_q [N_LANE][N_PROD];
+  logic                     minus_q[N_LANE][N_PROD];
+  logic                     diag_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned lane = 0; lane < N_LANE; lane++) begin
+      for (int unsigned p = 0; p < N_PROD; p++) begin
+        prod_q[lane][p]  <= PROD_W'(mul_a[lane][p] * mul_b[lane][p]);
+        minus_q[lane][p] <= mul_minus[lane][p];
+      end
+    end
+    diag_q <= diag_group;
+  end
+
+  // Lane sums in two chunks; the diagonal lanes add nvar 2^10
+  logic signed [    G_W-1:0] term   [N_LANE] [N_PROD+1];
+  logic signed [    G_W-1:0] term_q [N_LANE] [N_PROD+1];
+  logic        [   LO_W-1:0] low_q  [N_LANE];
+  logic signed [CARRY_W-1:0] carry_q[N_LANE];
+  logic signed [    G_W-1:0] sum_q  [N_LANE];
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < N_LANE; lane++) begin
+      for (int unsigned p = 0; p < N_PROD; p++) begin
+        term[lane][p] = minus_q[lane][p] ? -G_W'(prod_q[lane][p]) : G_W'(prod_q[lane][p]);
+      end
+      term[lane][N_PROD] = diag_q ? G_W'({nvar_q, 10'b0}) : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned lane = 0; lane < N_LANE; lane++) begin
+      logic signed [LO_W+CARRY_W-1:0] low;
+      logic signed [HI_W-1:0] high;
+      low = '0;
+      for (int unsigned p = 0; p <= N_PROD; p++) begin
+        low = low + (LO_W + CARRY_W)'({1'b0, term[lane][p][LO_W-1:0]});
+      end
+      low_q[lane]   <= low[LO_W-1:0];
+      carry_q[lane] <= CARRY_W'(low >>> LO_W);
+      term_q[lane]  <= term[lane];
+      high = HI_W'(carry_q[lane]);
+      for (int unsigned p = 0; p <= N_PROD; p++) begin
+        high = high + term_q[lane][p][G_W-1:LO_W];
+      end
+      sum_q[lane] <= {high, low_q[lane]};
+    end
+  end
+
+  // Element energies and their maximum
+  logic [ELEM_W-1:0] level_q[LEVELS+1][N_ELEM];
+  logic [ELEM_W-1:0] largest_q;
+  logic [ELEM_W+1:0] largest3_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned lane = 0; lane < N_LANE; lane++) begin
+      for (int unsigned r = 0; r < N_ANT; r++) begin
+        level_q[0][lane*N_ANT+r] <= ELEM_W'(prod_q[lane][2*r]) + ELEM_W'(prod_q[lane][2*r+1]);
+      end
+    end
+    for (int unsigned level = 0; level < LEVELS; level++) begin
+      for (int unsigned e = 0; e < (N_ELEM >> (level + 1)); e++) begin
+        level_q[level+1][e] <= (level_q[level][2*e] > level_q[level][2*e+1]) ?
+            level_q[level][2*e] : level_q[level][2*e+1];
+      end
+    end
+    if (tok_valid_i[MAX_OFF]) begin
+      largest_q  <= level_q[LEVELS][0];
+      largest3_q <= (ELEM_W + 2)'(level_q[LEVELS][0]) * (ELEM_W + 2)'(3);
+    end
+  end
+
+  // Gram entries as they complete
+  logic signed [G_W-1:0] diag_hold_q[ N_ANT];
+  logic signed [G_W-1:0] pair_re_q  [N_PAIR];
+  logic signed [G_W-1:0] pair_im_q  [N_PAIR];
+
+  always_ff @(posedge clk_i) begin
+    if (tok_valid_i[4]) begin
+      for (int unsigned c = 0; c < N_ANT; c++) begin
+        diag_hold_q[c] <= sum_q[c];
+      end
+    end
+    for (int unsigned g = 1; g < N_GROUP; g++) begin
+      if (tok_valid_i[4+g]) begin
+        for (int unsigned e = 0; e < PAIRS_PER_GROUP; e++) begin
+          pair_re_q[(g-1)*PAIRS_PER_GROUP+e] <= sum_q[2*e];
+          pair_im_q[(g-1)*PAIRS_PER_GROUP+e] <= sum_q[2*e+1];
+        end
+      end
+    end
+  end
+
+  // Stable ascending sort: column a goes below column b (a < b) when its energy is not larger
+  logic before_q[N_ANT][N_ANT];
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      for (int unsigned b = 0; b < N_ANT; b++) begin
+        before_q[a][b] <= (a < b) ? (sum_q[a] <= sum_q[b]) : 1'b0;
+      end
+    end
+  end
+
+  logic [ANT_W:0] rank[N_ANT];
+  logic [N_ANT-1:0][ANT_W-1:0] perm_q;
+  logic signed [S_W-1:0] pivot_q;
+
+  always_comb begin
+    for (int unsigned c = 0; c < N_ANT; c++) begin
+      rank[c] = '0;
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        if (a < c) begin
+          rank[c] = rank[c] + (ANT_W + 1)'(before_q[a][c]);
+        end else if (a > c) begin
+          rank[c] = rank[c] + (ANT_W + 1)'(!before_q[c][a]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tok_valid_i[PIVOT_OFF-1]) begin
+      for (int unsigned i = 0; i < N_ANT; i++) begin
+        perm_q[i] <= '0;
+        for (int unsigned c = 0; c < N_ANT; c++) begin
+          if (rank[c] == (ANT_W + 1)'(i)) begin
+            perm_q[i] <= ANT_W'(c);
+          end
+        end
+      end
+      pivot_q <= '0;
+      for (int unsigned c = 0; c < N_ANT; c++) begin
+        if (rank[c] == '0) begin
+          pivot_q <= S_W'(diag_hold_q[c]);
+        end
+      end
+    end
+  end
+
+  assign d_o = pivot_q;
+  assign perm_wr_o = tok_valid_i[PIVOT_OFF];
+  assign perm_slot_o = tok_slot_i[PIVOT_OFF];
+  assign perm_o = perm_q;
+
+  // Permuted Gram matrix into the first step's storage
+  always_comb begin
+    s_wr_en_o   = tok_valid_i[S_COPY] ? '1 : '0;
+    s_wr_bank_o = tok_slot_i[S_COPY][0];
+    for (int unsigned i = 0; i < N_ANT; i++) begin
+      for (int unsigned j = i; j < N_ANT; j++) begin
+        s_wr_re_o[upper_index(i, j)] = '0;
+        s_wr_im_o[upper_index(i, j)] = '0;
+        if (i == j) begin
+          for (int unsigned c = 0; c < N_ANT; c++) begin
+            if (perm_q[i] == ANT_W'(c)) begin
+              s_wr_re_o[upper_index(i, j)] = S_W'(diag_hold_q[c]);
+            end
+          end
+        end else begin
+          for (int unsigned a = 0; a < N_ANT; a++) begin
+            for (int unsigned b = 0; b < N_ANT; b++) begin
+              if ((a != b) && (perm_q[i] == ANT_W'(a)) && (perm_q[j] == ANT_W'(b))) begin
+                if (a < b) begin
+                  s_wr_re_o[upper_index(i, j)] = S_W'(pair_re_q[pair_index(a, b)]);
+                  s_wr_im_o[upper_index(i, j)] = S_W'(pair_im_q[pair_index(a, b)]);
+                end else begin
+                  s_wr_re_o[upper_index(i, j)] = S_W'(pair_re_q[pair_index(b, a)]);
+                  s_wr_im_o[upper_index(i, j)] = -S_W'(pair_im_q[pair_index(b, a)]);
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Permuted columns of H, times 2^14
+  always_comb begin
+    t_wr_en_o   = tok_valid_i[T_COPY] ? '1 : '0;
+    t_wr_bank_o = tok_slot_i[T_COPY][0];
+    for (int unsigned i = 0; i < N_ANT; i++) begin
+      for (int unsigned r = 0; r < N_ANT; r++) begin
+        t_wr_re_o[i*N_ANT+r] = '0;
+        t_wr_im_o[i*N_ANT+r] = '0;
+        for (int unsigned c = 0; c < N_ANT; c++) begin
+          if (perm_q[i] == ANT_W'(c)) begin
+            t_wr_re_o[i*N_ANT+r] = T_W'(h_q[c][r].re) <<< 14;
+            t_wr_im_o[i*N_ANT+r] = T_W'(h_q[c][r].im) <<< 14;
+          end
+        end
+      end
+    end
+  end
+
+  // Gain dividends: layer energies without the noise term, times 2^12
+  logic [DIVIDEND_W-1:0] dividend_q[N_ANT];
+
+  always_ff @(posedge clk_i) begin
+    if (tok_valid_i[PIVOT_OFF]) begin
+      for (int unsigned i = 0; i < N_ANT; i++) begin
+        dividend_q[i] <= '0;
+        for (int unsigned c = 0; c < N_ANT; c++) begin
+          if (perm_q[i] == ANT_W'(c)) begin
+            dividend_q[i] <= {ENERGY_W'(diag_hold_q[c] - G_W'({nvar_q, 10'b0})), 12'b0};
+          end
+        end
+      end
+    end
+  end
+
+  logic [N_ANT-1:0][GAIN_Q_W-1:0] gain_quotient;
+  logic [GAIN_Q_W-1:0] nvar_quotient;
+  logic [N_ANT-1:0] gain_zero;
+  logic nvar_zero;
+
+  for (genvar i = 0; i < N_ANT; i++) begin : g_gain
+    dh_divider #(
+        .DIVIDEND_W(DIVIDEND_W),
+        .DIVISOR_W (ELEM_W),
+        .QUOTIENT_W(GAIN_Q_W),
+        .AUX_W     (1)
+    ) u_gain (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .start_i   (tok_valid_i[GAIN_START]),
+        .dividend_i(dividend_q[i]),
+        .divisor_i (largest_q),
+        .divisor3_i(largest3_q),
+        .aux_i     (largest_q == '0),
+        .quotient_o(gain_quotient[i]),
+        .aux_o     (gain_zero[i])
+    );
+  end
+
+  dh_divider #(
+      .DIVIDEND_W(23),
+      .DIVISOR_W (NVAR_W),
+      .QUOTIENT_W(GAIN_Q_W),
+      .AUX_W     (1)
+  ) u_inv_nvar (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (tok_valid_i[GAIN_START]),
+      .dividend_i(23'(1) << 22),
+      .divisor_i (nvar_q),
+      .divisor3_i(nvar3_q),
+      .aux_i     (nvar_q == '0),
+      .quotient_o(nvar_quotient),
+      .aux_o     (nvar_zero)
+  );
+
+  // Saturation and the zero cases, whose flags ride with the division
+  always_comb begin
+    gain_wr_o   = tok_valid_i[GAIN_OFF];
+    gain_slot_o = tok_slot_i[GAIN_OFF];
+    for (int unsigned i = 0; i < N_ANT; i++) begin
+      if (gain_zero[i]) begin
+        gain_o[i] = '0;
+      end else if (gain_quotient[i][GAIN_Q_W-1:GAIN_W] != '0) begin
+        gain_o[i] = '1;
+      end else begin
+        gain_o[i] = gain_quotient[i][GAIN_W-1:0];
+      end
+    end
+    if (nvar_zero || (nvar_quotient[GAIN_Q_W-1:INVN_W] != '0)) begin
+      inv_nvar_o = INVN_MAX;
+    end else begin
+      inv_nvar_o = nvar_quotient[INVN_W-1:0];
+    end
+  end
+
+  // Every column appears once in the permutation
+  function automatic logic [N_ANT-1:0] perm_cover(input logic [N_ANT-1:0][ANT_W-1:0] perm);
+    logic [N_ANT-1:0] seen;
+    seen = '0;
+    for (int unsigned i = 0; i < N_ANT; i++) begin
+      seen[perm[i]] = 1'b1;
+    end
+    return seen;
+  endfunction
+
+  `DH_ASSERT(PermIsPermutation, tok_valid_i[PIVOT_OFF] |-> (perm_cover(perm_q) == '1))
+
+endmodule
