@@ -1,0 +1,209 @@
+// Channel store: two banks of tone records in single-port SRAM, with the set commit protocol
+//
+// Each bank has its own RAM. Vectors read the bank they were tagged with and records are written
+// to the loading bank, so a read and a write never meet in one RAM. A written bit per tone and bank
+// (resettable flops, cleared when a set starts loading) guards every lookup, so an error vector
+// gets an all-zero record and never sees unwritten SRAM. A set commits in the cycle after its last
+// record write, or once the preprocessor is empty after the set ended.
+`include "dh_assert.svh"
+
+module dh_chan_store
+  import dh_pkg::*;
+  import dh_reg_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    // set boundaries from channel assembly
+    input  logic                         set_start_i,
+    input  logic                         set_end_i,
+    output logic                         start_allowed_o,
+    // records from the preprocessor
+    input  logic                         rec_valid_i,
+    input  logic           [TONE_AW-1:0] rec_tone_i,
+    input  dh_chan_rec_t                 rec_i,
+    input  logic                         busy_i,
+    // lookups
+    input  logic                         req_valid_i,
+    input  logic           [ SLOT_W-1:0] req_slot_i,
+    input  logic           [TONE_AW-1:0] req_tone_i,
+    input  logic                         req_bank_i,
+    input  dh_err_e                      req_err_i,
+    output logic                         rsp_valid_o,
+    output logic           [ SLOT_W-1:0] rsp_slot_o,
+    output dh_chan_rec_t                 rsp_rec_o,
+    output dh_err_e                      rsp_err_o,
+    // bank state
+    output logic                         active_bank_o,
+    output logic                         active_valid_o,
+    output logic                         commit_o,
+    output dh_bank_state_t               bank_state_o,
+    // vector error events
+    output logic                         ev_no_set_o,
+    output logic                         ev_tone_o,
+    output logic                         ev_unwritten_o,
+    output logic                         vec_err_o
+);
+
+  localparam int unsigned LOOKUP_LATENCY = 2;
+  localparam int unsigned N_BANKS = 2;
+
+  // Bank state
+  logic active_bank_q;
+  logic active_valid_q;
+  logic loading_q;
+  logic pending_q;
+  logic commit_q;
+  logic load_bank;
+  logic flip;
+
+  assign load_bank = !active_bank_q;
+  assign flip      = pending_q && !busy_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_bank_q  <= 1'b1;
+      active_valid_q <= 1'b0;
+      loading_q      <= 1'b0;
+      pending_q      <= 1'b0;
+      commit_q       <= 1'b0;
+    end else begin
+      commit_q <= flip;
+      if (flip) begin
+        active_bank_q  <= load_bank;
+        active_valid_q <= 1'b1;
+        loading_q      <= 1'b0;
+        pending_q      <= 1'b0;
+      end else begin
+        if (set_start_i) begin
+          loading_q <= 1'b1;
+        end
+        if (set_end_i) begin
+          pending_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // A vector tagged with the load bank can still look up in the commit cycle, so a new set waits
+  assign start_allowed_o = !pending_q && !commit_q;
+
+  // Written bits
+  logic [N_TONES-1:0] written_q[N_BANKS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned b = 0; b < N_BANKS; b++) begin
+        written_q[b] <= '0;
+      end
+    end else begin
+      if (set_start_i) begin
+        written_q[load_bank] <= '0;
+      end
+      if (rec_valid_i) begin
+        written_q[load_bank][rec_tone_i] <= 1'b1;
+      end
+    end
+  end
+
+  // Lookup check
+  dh_err_e req_err;
+  logic    req_read;
+
+  always_comb begin
+    req_err = req_err_i;
+    if ((req_err_i == DH_ERR_NONE) && !written_q[req_bank_i][req_tone_i]) begin
+      req_err = DH_ERR_UNWRITTEN;
+    end
+  end
+
+  assign req_read = req_valid_i && (req_err == DH_ERR_NONE);
+
+  // One RAM per bank
+  logic [REC_W-1:0] rdata[N_BANKS];
+
+  for (genvar b = 0; b < N_BANKS; b++) begin : g_bank
+    logic write;
+    logic read;
+
+    assign write = rec_valid_i && (load_bank == 1'(b));
+    assign read  = req_read && (req_bank_i == 1'(b));
+
+    dh_ram_sp #(
+        .DEPTH(N_TONES),
+        .WIDTH(REC_W)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .en_i   (write || read),
+        .we_i   (write),
+        .addr_i (write ? rec_tone_i : req_tone_i),
+        .wdata_i(rec_i),
+        .rdata_o(rdata[b])
+    );
+
+    `DH_ASSERT(ReadWriteApart, !(write && read))
+  end
+
+  // Response pipeline
+  logic                      read_valid_q;
+  logic         [SLOT_W-1:0] read_slot_q;
+  dh_err_e                   read_err_q;
+  logic                      read_bank_q;
+  logic                      rsp_valid_q;
+  logic         [SLOT_W-1:0] rsp_slot_q;
+  dh_err_e                   rsp_err_q;
+  dh_chan_rec_t              rsp_rec_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+      rsp_valid_q  <= 1'b0;
+    end else begin
+      read_valid_q <= req_valid_i;
+      rsp_valid_q  <= read_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_valid_i) begin
+      read_slot_q <= req_slot_i;
+      read_err_q  <= req_err;
+      read_bank_q <= req_bank_i;
+    end
+    if (read_valid_q) begin
+      rsp_slot_q <= read_slot_q;
+      rsp_err_q  <= read_err_q;
+      rsp_rec_q  <= (read_err_q == DH_ERR_NONE) ? rdata[read_bank_q] : '0;
+    end
+  end
+
+  assign rsp_valid_o                 = rsp_valid_q;
+  assign rsp_slot_o                  = rsp_slot_q;
+  assign rsp_err_o                   = rsp_err_q;
+  assign rsp_rec_o                   = rsp_rec_q;
+
+  // Outputs
+  assign active_bank_o               = active_bank_q;
+  assign active_valid_o              = active_valid_q;
+  assign commit_o                    = commit_q;
+  assign bank_state_o.commit_pending = pending_q;
+  assign bank_state_o.loading        = loading_q;
+  assign bank_state_o.active_valid   = active_valid_q;
+  assign bank_state_o.active_bank    = active_bank_q;
+  assign ev_no_set_o                 = rsp_valid_q && (rsp_err_q == DH_ERR_NO_SET);
+  assign ev_tone_o                   = rsp_valid_q && (rsp_err_q == DH_ERR_TONE);
+  assign ev_unwritten_o              = rsp_valid_q && (rsp_err_q == DH_ERR_UNWRITTEN);
+  assign vec_err_o                   = rsp_valid_q && (rsp_err_q != DH_ERR_NONE);
+
+  // Protocol checks
+  `DH_ASSERT(CommitWhenEmpty, flip |-> !busy_i)
+  `DH_ASSERT(CommitPulse, commit_q |=> !commit_q)
+  `DH_ASSERT(WriteWhileLoading, rec_valid_i |-> loading_q)
+  `DH_ASSERT(WrittenAfterWrite, rec_valid_i |=> written_q[$past(load_bank)][$past(rec_tone_i)])
+  `DH_ASSERT(EndAfterStart, set_end_i |-> (loading_q || set_start_i))
+  `DH_ASSERT(StartWhenAllowed, set_start_i |-> $past(start_allowed_o))
+  `DH_ASSERT(NoClearUnderLookup, (set_start_i && req_read) |-> (req_bank_i != load_bank))
+  `DH_ASSERT(LookupLatency, rsp_valid_o |-> $past(req_valid_i, LOOKUP_LATENCY))
+  `DH_ASSERT(ErrorRecordZero, (rsp_valid_o && (rsp_err_o != DH_ERR_NONE)) |-> (rsp_rec_o == '0))
+  `DH_ASSERT_KNOWN(ResponseKnown, rsp_valid_o ? {rsp_err_o, rsp_rec_o} : '0)
+
+endmodule
