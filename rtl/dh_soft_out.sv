@@ -72,23 +72,22 @@ module dh_soft_out
 
   // Gray-labelled bits of one symbol, lane j as in the output (I bits, then Q bits, MSB first)
   function automatic lane_bits_t label_bits(input dh_sym_t sym, input logic [1:0] modulation);
-    int unsigned m;
-    logic [3:0] level_re;
-    logic [3:0] level_im;
-    logic [3:0] gray_re;
-    logic [3:0] gray_im;
     lane_bits_t bits;
-    m        = int'(modulation) + 1;
-    level_re = 4'((sym.re + SYM_W'((1 << m) - 1)) >> 1);
-    level_im = 4'((sym.im + SYM_W'((1 << m) - 1)) >> 1);
-    gray_re  = level_re ^ (level_re >> 1);
-    gray_im  = level_im ^ (level_im >> 1);
-    bits     = '0;
-    for (int unsigned j = 0; j < LLR_LANES; j++) begin
-      if (j < m) begin
-        bits[j] = gray_re[m-1-j];
-      end else if (j < 2 * m) begin
-        bits[j] = gray_im[2*m-1-j];
+    bits = '0;
+    for (int unsigned m = 1; m <= 4; m++) begin
+      if (int'(modulation) + 1 == m) begin
+        logic [3:0] level_re;
+        logic [3:0] level_im;
+        logic [3:0] gray_re;
+        logic [3:0] gray_im;
+        level_re = 4'((sym.re + SYM_W'((1 << m) - 1)) >> 1);
+        level_im = 4'((sym.im + SYM_W'((1 << m) - 1)) >> 1);
+        gray_re  = level_re ^ (level_re >> 1);
+        gray_im  = level_im ^ (level_im >> 1);
+        for (int unsigned j = 0; j < m; j++) begin
+          bits[j]   = gray_re[m-1-j];
+          bits[m+j] = gray_im[m-1-j];
+        end
       end
     end
     return bits;
@@ -383,8 +382,10 @@ module dh_soft_out
     for (int l = 0; l < NumLanes; l++) begin
       logic [MagW-1:0] mag;
       mag = ctl_q[8].clip;
-      if (has_counter_q[8][l]) begin
-        mag = s8_mag_q[counter_path_q[8][l]];
+      for (int p = 0; p < K_MAX; p++) begin
+        if (has_counter_q[8][l] && int'(counter_path_q[8][l]) == p) begin
+          mag = s8_mag_q[p];
+        end
       end
       layer_llr[l] = best_bit_q[8][l] ? -{1'b0, mag} : {1'b0, mag};
     end
