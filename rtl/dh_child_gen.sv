@@ -1,0 +1,182 @@
+// Child generation for one survivor per cycle: estimate, cluster selection and metrics
+//
+// A survivor enters every cycle. We register it with its layer parameters, form its estimate, and run
+// the cluster selector and the distance pipeline side by side, so the 16 children leave a fixed LATENCY
+// cycles later. Parameter fields travel with the survivor, so the caller may change param_i as soon as
+// the last survivor of a vector has entered. LATENCY is not a setting: the caller passes the value it
+// relies on, and elaboration stops if it differs from the pipeline depth.
+`include "dh_assert.svh"
+
+module dh_child_gen
+  import dh_pkg::*;
+#(
+    parameter int unsigned LAYER   = 0,
+    parameter int unsigned LATENCY = 12
+) (
+    input  logic                         clk_i,
+    // Only the assertions' disable condition samples the reset on the clock
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                         rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                         in_valid_i,
+    input  logic            [RANK_W-1:0] in_rank_i,
+    input  dh_surv_t                     in_surv_i,
+    // The K field is the sorter's
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dh_layer_param_t              param_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                         out_valid_o,
+    output dh_children_t                 out_children_o
+);
+
+  localparam int unsigned LevelW = 4;
+  localparam int unsigned WidthW = 3;
+  localparam int unsigned EstimateLatency = 2;
+  localparam int unsigned ClusterLatency = 6;
+  localparam int unsigned PedLatency = ClusterLatency + 3;
+  localparam int unsigned PipeLatency = 1 + EstimateLatency + PedLatency;
+  localparam int unsigned RankDepth = EstimateLatency + PedLatency;
+
+  if (LATENCY != PipeLatency) begin : gen_latency_mismatch
+    $error("dh_child_gen: LATENCY must be %0d", PipeLatency);
+  end
+
+  // Input register
+  logic in_valid_q;
+  logic [RANK_W-1:0] rank_q;
+  dh_surv_t surv_q;
+  dh_cplx_e_t ztg_q;
+  dh_rhog_t [N_ANT-2:0] rhog_q;
+  dh_mod_e mod_in_q;
+  logic [THR_W-1:0] tb_in_q;
+  logic [THR_W-1:0] t1_in_q;
+  logic [THR_W-1:0] t2_in_q;
+  logic [GAIN_W-1:0] gain_in_q;
+  logic [WT_W-1:0] weight_in_q;
+
+  // Side fields in step with the estimate
+  logic [EstimateLatency-1:0] side_valid_q;
+  dh_mod_e [EstimateLatency-1:0] mod_q;
+  logic [EstimateLatency-1:0][THR_W-1:0] tb_q;
+  logic [EstimateLatency-1:0][THR_W-1:0] t1_q;
+  logic [EstimateLatency-1:0][THR_W-1:0] t2_q;
+  logic [EstimateLatency-1:0][GAIN_W-1:0] gain_q;
+  logic [EstimateLatency-1:0][WT_W-1:0] weight_q;
+  logic [EstimateLatency-1:0][MET_W-1:0] metric_q;
+  logic [EstimateLatency-1:0] survivor_valid_q;
+  logic [RankDepth-1:0][RANK_W-1:0] rank_pipe_q;
+
+  logic estimate_valid;
+  dh_cplx_e_t estimate;
+  logic box_valid;
+  logic [1:0][LevelW-1:0] box_lo;
+  logic [1:0][WidthW-1:0] box_width;
+  logic ped_valid;
+  logic [N_CHILD-1:0] child_valid;
+  logic [N_CHILD-1:0][MET_W-1:0] child_metric;
+  dh_sym_t [N_CHILD-1:0] child_sym;
+
+  // Input register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q   <= 1'b0;
+      side_valid_q <= '0;
+    end else begin
+      in_valid_q   <= in_valid_i;
+      side_valid_q <= {side_valid_q[EstimateLatency-2:0], in_valid_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rank_q      <= in_rank_i;
+    surv_q      <= in_surv_i;
+    ztg_q       <= param_i.ztg;
+    rhog_q      <= param_i.rhog;
+    mod_in_q    <= param_i.modulation;
+    tb_in_q     <= param_i.tb;
+    t1_in_q     <= param_i.t1;
+    t2_in_q     <= param_i.t2;
+    gain_in_q   <= param_i.gain;
+    weight_in_q <= param_i.weight;
+  end
+
+  // Estimate
+  dh_survivor_estimate #(
+      .LAYER(LAYER)
+  ) u_estimate (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(in_valid_q),
+      .ztg_i  (ztg_q),
+      .rhog_i (rhog_q),
+      .sym_i  (surv_q.sym),
+      .valid_o(estimate_valid),
+      .e_o    (estimate)
+  );
+
+  always_ff @(posedge clk_i) begin
+    mod_q            <= {mod_q[EstimateLatency-2:0], mod_in_q};
+    tb_q             <= {tb_q[EstimateLatency-2:0], tb_in_q};
+    t1_q             <= {t1_q[EstimateLatency-2:0], t1_in_q};
+    t2_q             <= {t2_q[EstimateLatency-2:0], t2_in_q};
+    gain_q           <= {gain_q[EstimateLatency-2:0], gain_in_q};
+    weight_q         <= {weight_q[EstimateLatency-2:0], weight_in_q};
+    metric_q         <= {metric_q[EstimateLatency-2:0], surv_q.metric};
+    survivor_valid_q <= {survivor_valid_q[EstimateLatency-2:0], surv_q.valid};
+    rank_pipe_q      <= {rank_pipe_q[RankDepth-2:0], rank_q};
+  end
+
+  // Cluster selection
+  dh_cluster_select #(
+      .LEVEL_W(LevelW),
+      .WIDTH_W(WidthW)
+  ) u_cluster (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (estimate_valid),
+      .e_i         (estimate),
+      .modulation_i(mod_q[EstimateLatency-1]),
+      .tb_i        (tb_q[EstimateLatency-1]),
+      .t1_i        (t1_q[EstimateLatency-1]),
+      .t2_i        (t2_q[EstimateLatency-1]),
+      .gain_i      (gain_q[EstimateLatency-1]),
+      .valid_o     (box_valid),
+      .box_lo_o    (box_lo),
+      .box_width_o (box_width)
+  );
+
+  // Distances and metrics
+  dh_ped #(
+      .BOX_DELAY(ClusterLatency),
+      .LEVEL_W  (LevelW),
+      .WIDTH_W  (WidthW)
+  ) u_ped (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .valid_i         (estimate_valid),
+      .e_i             (estimate),
+      .modulation_i    (mod_q[EstimateLatency-1]),
+      .weight_i        (weight_q[EstimateLatency-1]),
+      .metric_i        (metric_q[EstimateLatency-1]),
+      .survivor_valid_i(survivor_valid_q[EstimateLatency-1]),
+      .box_valid_i     (box_valid),
+      .box_lo_i        (box_lo),
+      .box_width_i     (box_width),
+      .valid_o         (ped_valid),
+      .child_valid_o   (child_valid),
+      .metric_o        (child_metric),
+      .sym_o           (child_sym)
+  );
+
+  assign out_valid_o           = ped_valid;
+  assign out_children_o.rank   = rank_pipe_q[RankDepth-1];
+  assign out_children_o.valid  = child_valid;
+  assign out_children_o.metric = child_metric;
+  assign out_children_o.sym    = child_sym;
+
+  `DH_ASSERT(EstimateInStep_A, estimate_valid == side_valid_q[EstimateLatency-1])
+  `DH_ASSERT(ChildCount_A, out_valid_o |-> $countones(out_children_o.valid) <= int'(N_CAND))
+  `DH_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)
+  `DH_ASSERT_KNOWN(InValidKnown_A, in_valid_i)
+
+endmodule
