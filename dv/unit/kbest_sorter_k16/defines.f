@@ -1,0 +1,1 @@
++define+DH_K_MAX=16
