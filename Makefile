@@ -99,5 +99,7 @@ versions:
 	@for tool in $(TOOL_VERSIONS) verilator slang verible-verilog-format sby; do \
 	  printf '%s: ' $$tool; $$tool --version 2>&1 | head -n 1; done
 
+-include dv/accuracy/accuracy.mk
+
 clean:
 	rm -rf $(BUILD)
