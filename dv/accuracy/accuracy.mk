@@ -1,0 +1,51 @@
+# Detection accuracy against the floating-point model and exhaustive ML, outside CI
+ACCURACY_DIR = $(BUILD)/accuracy
+ACCURACY_SIM = $(ACCURACY_DIR)/obj/sim
+ACCURACY_CMODEL = $(ACCURACY_DIR)/cmodel_driver
+ACCURACY_JOBS ?= $(NPROC)
+ACCURACY_MODULATIONS ?= 16qam,64qam
+ACCURACY_ARGS ?=
+ACCURACY_DEFINES = $(shell grep '^+define' rtl/build_$(DEFAULT_BUILD).f)
+ACCURACY_CFLAGS = -O2 -std=gnu11 -fPIC -Idv/cmodel $(patsubst +define+%,-D%,$(ACCURACY_DEFINES))
+ACCURACY_SV = $(shell grep -v '^[+-]' rtl/dh_mimo.f) $(shell grep -v '^-f' dv/accuracy/files.f) rtl/dh_assert.svh
+ACCURACY_C = $(shell cat dv/accuracy/csrc.f)
+ACCURACY_RUN = cd dv/py && $(PYTHON) accuracy.py
+
+.PHONY: accuracy-harness accuracy-ser accuracy-ml accuracy-ser-cmodel accuracy-ml-cmodel
+
+# Harness: the default build with the C model linked in over DPI
+$(ACCURACY_SIM): $(ACCURACY_SV) $(ACCURACY_C) dv/accuracy/files.f dv/accuracy/csrc.f rtl/dh_mimo.f
+	@command -v verilator >/dev/null || { echo "ERROR: verilator not found"; exit 1; }
+	@mkdir -p $(ACCURACY_DIR)/c
+	@for source in $(ACCURACY_C); do \
+	  cc $(ACCURACY_CFLAGS) -I$$(verilator --getenv VERILATOR_ROOT)/include/vltstd -c $$source \
+	    -o $(ACCURACY_DIR)/c/$$(basename $$source .c).o || exit 1; \
+	done
+	verilator --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
+	  --top-module tb_accuracy -Mdir $(ACCURACY_DIR)/obj -o sim -j $(NPROC) -CFLAGS -O2 \
+	  $(ACCURACY_DEFINES) +incdir+rtl -f dv/accuracy/files.f $(abspath $(ACCURACY_DIR))/c/*.o \
+	  > $(ACCURACY_DIR)/build.log 2>&1 || { tail -n 30 $(ACCURACY_DIR)/build.log; exit 1; }
+
+$(ACCURACY_CMODEL): dv/accuracy/dh_accuracy_cmodel.c dv/cmodel/dh_model.c dv/cmodel/dh_model.h
+	@mkdir -p $(ACCURACY_DIR)
+	cc $(ACCURACY_CFLAGS) -o $@ dv/accuracy/dh_accuracy_cmodel.c dv/cmodel/dh_model.c
+
+accuracy-harness: $(ACCURACY_SIM)
+
+accuracy-ser: $(ACCURACY_SIM)
+	$(ACCURACY_RUN) ser --backend rtl --binary $(abspath $(ACCURACY_SIM)) --work $(abspath $(ACCURACY_DIR))/ser \
+	  --jobs $(ACCURACY_JOBS) --modulations $(ACCURACY_MODULATIONS) $(ACCURACY_ARGS)
+
+accuracy-ml: $(ACCURACY_SIM)
+	$(ACCURACY_RUN) ml --backend rtl --binary $(abspath $(ACCURACY_SIM)) --work $(abspath $(ACCURACY_DIR))/ml \
+	  --jobs $(ACCURACY_JOBS) $(ACCURACY_ARGS)
+
+# The same measurements with the bit-exact C model in place of the RTL
+accuracy-ser-cmodel: $(ACCURACY_CMODEL)
+	$(ACCURACY_RUN) ser --backend cmodel --binary $(abspath $(ACCURACY_CMODEL)) \
+	  --work $(abspath $(ACCURACY_DIR))/ser_cmodel --jobs $(ACCURACY_JOBS) --modulations $(ACCURACY_MODULATIONS) \
+	  $(ACCURACY_ARGS)
+
+accuracy-ml-cmodel: $(ACCURACY_CMODEL)
+	$(ACCURACY_RUN) ml --backend cmodel --binary $(abspath $(ACCURACY_CMODEL)) \
+	  --work $(abspath $(ACCURACY_DIR))/ml_cmodel --jobs $(ACCURACY_JOBS) $(ACCURACY_ARGS)

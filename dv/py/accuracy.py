@@ -1,0 +1,413 @@
+"""Detection accuracy of the detector against its floating-point model and exhaustive ML.
+
+  ser         SNR where the floating-point model reaches SER 1e-2, then the detector's SER there
+  ml          16-QAM SER curves of exhaustive ML and the detector, gap at SER 1e-2
+  smoke-gen   small high-SNR stimulus and floating-point decisions for the CI check
+  smoke-check bit-exact model decisions of that stimulus against the floating-point ones
+
+The detector runs either as RTL in the accuracy harness (backend rtl, every beat checked against the
+bit-exact model by the harness) or as the bit-exact C model alone (backend cmodel). Symbol errors are
+counted per stream and vector from the LLR signs, against the transmitted symbols.
+"""
+import os
+
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+
+import argparse  # noqa: E402
+import math  # noqa: E402
+import multiprocessing  # noqa: E402
+import subprocess  # noqa: E402
+import sys  # noqa: E402
+import time  # noqa: E402
+from pathlib import Path  # noqa: E402
+
+import numpy as np  # noqa: E402
+
+import dh_channel  # noqa: E402
+import dh_float_model  # noqa: E402
+import dh_ml  # noqa: E402
+import dh_stimulus  # noqa: E402
+from dh_channel import N_ANT, MOD_NAMES, QPSK, QAM16, QAM64, QAM256  # noqa: E402
+
+ROOT = Path(__file__).resolve().parents[2]
+
+# Targets of the requirements
+TARGET_SER = 1e-2
+TARGET_RELATIVE = 0.10
+TARGET_ML_GAP_DB = 0.5
+
+# Vectors for a +/-5% relative 95% interval on SER 1e-2: (1.96 / 0.05)^2 symbol errors
+CONFIDENCE_Z = 1.96
+RELATIVE_HALF_WIDTH = 0.05
+REQUIRED_ERRORS = math.ceil((CONFIDENCE_Z / RELATIVE_HALF_WIDTH) ** 2)
+VECTORS_PER_SET = 2048
+SER_SETS = math.ceil(REQUIRED_ERRORS / (TARGET_SER * N_ANT * VECTORS_PER_SET))
+
+# Register reset values (interface specification, registers)
+CONFIG = {"k": 12, "t1": 3277, "t2": 4915, "tb": 1872, "clip": 31}
+
+# Search starts and the ML grid
+SEARCH_START_DB = {QPSK: 12.0, QAM16: 20.0, QAM64: 27.0, QAM256: 34.0}
+ML_GRID_DB = [18.0, 18.5, 19.0, 19.5, 20.0, 20.5, 21.0, 21.5, 22.0]
+ML_SETS = 16
+
+# CI smoke check: mixed modulations, one set at high SNR and one where the 256-QAM stream often errs
+SMOKE_MODULATION = [QAM16, QAM64, QPSK, QAM256]
+SMOKE_SNR_DB = [34.0, 24.0]
+SMOKE_VECTORS = 192
+SMOKE_MIN_AGREEMENT = 0.99
+
+BOOTSTRAP_SEED = 20261224
+BOOTSTRAP_SAMPLES = 2000
+
+
+def symbol_errors(result, channel_set):
+    return int(np.sum((result["level_i"] != channel_set.level_i) | (result["level_q"] != channel_set.level_q)))
+
+
+def float_errors(job):
+    seed, set_index, snr_db, modulation = job
+    channel_set = dh_channel.make_set(seed, set_index, snr_db, modulation, VECTORS_PER_SET)
+    return symbol_errors(dh_float_model.detect_set(channel_set, CONFIG), channel_set)
+
+
+def ml_errors(job):
+    seed, set_index, snr_db, modulation = job
+    channel_set = dh_channel.make_set(seed, set_index, snr_db, modulation, VECTORS_PER_SET)
+    return symbol_errors(dh_ml.detect_set(channel_set), channel_set)
+
+
+class Backend:
+    """The detector under measurement: RTL in the harness or the C model alone."""
+
+    def __init__(self, kind, binary, work, jobs):
+        self.kind = kind
+        self.binary = Path(binary)
+        self.work = Path(work)
+        self.jobs = jobs
+        self.cycles = 0
+        self.vectors = 0
+        self.beats_checked = 0
+        if not self.binary.exists():
+            raise RuntimeError(f"{self.kind} binary {self.binary} is missing")
+
+    def errors(self, seed, sets, snr_db, modulation, label):
+        """Symbol errors per set of (seed, set index) at one SNR."""
+        self.work.mkdir(parents=True, exist_ok=True)
+        groups = [list(group) for group in np.array_split(np.arange(sets), min(self.jobs, sets)) if len(group)]
+        processes = []
+        for number, group in enumerate(groups):
+            channel_sets = [dh_channel.make_set(seed, int(index), snr_db, modulation, VECTORS_PER_SET) for index in group]
+            stem = self.work / f"{label}_job{number}"
+            tags = dh_stimulus.write_stimulus(f"{stem}.stim", channel_sets, CONFIG)
+            if self.kind == "rtl":
+                command = [str(self.binary), f"+stim={stem}.stim", f"+out={stem}.out"]
+            else:
+                command = [str(self.binary), f"{stem}.stim", f"{stem}.out"]
+            log = open(f"{stem}.log", "w")
+            processes.append((subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT), log, stem, channel_sets,
+                              tags))
+        per_set = []
+        problems = []
+        for process, log, stem, channel_sets, tags in processes:
+            status = process.wait()
+            log.close()
+            text = Path(f"{stem}.log").read_text(errors="replace")
+            if status != 0:
+                problems.append(f"{stem}: exit status {status}")
+            if self.kind == "rtl":
+                if "TEST PASSED" not in text:
+                    problems.append(f"{stem}: the harness did not pass, see {stem}.log")
+                for line in text.splitlines():
+                    if line.startswith("MEASURE accuracy_harness"):
+                        fields = dict(word.split("=") for word in line.split()[2:])
+                        self.cycles += int(fields["cycles"])
+                        self.beats_checked += int(fields["beats_checked"])
+            results = dh_stimulus.read_results(f"{stem}.out")
+            problems += [f"{stem}: {problem}" for problem in dh_stimulus.check_results(results, channel_sets, tags)]
+            if problems:
+                continue
+            level_i, level_q = dh_stimulus.hard_decisions(results["llr"], modulation)
+            start = 0
+            for channel_set in channel_sets:
+                part = slice(start, start + channel_set.vectors)
+                per_set.append(int(np.sum((level_i[part] != channel_set.level_i) | (level_q[part] != channel_set.level_q))))
+                start += channel_set.vectors
+            self.vectors += start
+        if problems:
+            raise RuntimeError("; ".join(problems))
+        return np.array(per_set)
+
+
+def ser_of(errors, sets):
+    return float(np.sum(errors)) / (sets * VECTORS_PER_SET * N_ANT)
+
+
+def wilson(errors, trials, z=CONFIDENCE_Z):
+    p = errors / trials
+    centre = (p + z * z / (2 * trials)) / (1 + z * z / trials)
+    half = z * math.sqrt(p * (1 - p) / trials + z * z / (4 * trials * trials)) / (1 + z * z / trials)
+    return centre - half, centre + half
+
+
+def t_quantile(df):
+    """Two-sided 95% Student t quantile (Cornish-Fisher expansion, within 0.2% for df >= 3)."""
+    z = CONFIDENCE_Z
+    return z + (z**3 + z) / (4 * df) + (5 * z**5 + 16 * z**3 + 3 * z) / (96 * df * df)
+
+
+def batch_interval(per_set_errors):
+    """95% interval of the SER from the spread between channel sets (errors cluster within a set)."""
+    rates = np.asarray(per_set_errors, dtype=float) / (VECTORS_PER_SET * N_ANT)
+    half = t_quantile(len(rates) - 1) * rates.std(ddof=1) / math.sqrt(len(rates))
+    return rates.mean() - half, rates.mean() + half
+
+
+def bootstrap(statistic, sets):
+    """95% percentile interval of statistic(set indices) over resampled channel sets."""
+    rng = np.random.default_rng(BOOTSTRAP_SEED)
+    values = [statistic(rng.integers(0, sets, sets)) for _ in range(BOOTSTRAP_SAMPLES)]
+    values = np.array([v for v in values if np.isfinite(v)])
+    return float(np.percentile(values, 2.5)), float(np.percentile(values, 97.5))
+
+
+def find_float_snr(pool, modulation, seed, sets):
+    """SNR (dB) where the floating-point model's SER crosses TARGET_SER, by bracketing and regula falsi on
+    log10(SER), with the same channel sets and noise at every SNR."""
+    cache = {}
+
+    def evaluate(snr_db):
+        snr_db = round(snr_db, 4)
+        if snr_db not in cache:
+            errors = np.array(pool.map(float_errors, [(seed, index, snr_db, [modulation] * N_ANT)
+                                                      for index in range(sets)]))
+            cache[snr_db] = errors
+            print(f"  float model {MOD_NAMES[modulation]} {snr_db:7.3f} dB: SER {ser_of(errors, sets):.5f}", flush=True)
+        return ser_of(cache[snr_db], sets)
+
+    def log_ser(value):
+        return math.log10(max(value, 0.5 / (sets * VECTORS_PER_SET * N_ANT)))
+
+    low = SEARCH_START_DB[modulation]
+    low_ser = evaluate(low)
+    step = 2.0
+    if low_ser > TARGET_SER:
+        high = low + step
+        while evaluate(high) > TARGET_SER:
+            low, high = high, high + step
+    else:
+        high = low
+        low = high - step
+        while evaluate(low) <= TARGET_SER:
+            high, low = low, low - step
+    # Stop once the SER at the point is within 1% of the target; the curve is a step function of the
+    # error count, so a tighter search only chases single errors.
+    target = math.log10(TARGET_SER)
+    for _ in range(8):
+        a, b = log_ser(evaluate(low)), log_ser(evaluate(high))
+        guess = round(low + (a - target) / (a - b) * (high - low), 2)
+        ser = evaluate(guess)
+        if abs(ser / TARGET_SER - 1) <= 0.01 or high - low < 0.02:
+            return guess, cache[round(guess, 4)]
+        if ser > TARGET_SER:
+            low = guess
+        else:
+            high = guess
+    return guess, cache[round(guess, 4)]
+
+
+def command_ser(args):
+    backend = Backend(args.backend, args.binary, args.work, args.jobs)
+    modulations = [{"16qam": QAM16, "64qam": QAM64, "256qam": QAM256, "qpsk": QPSK}[name]
+                   for name in args.modulations.split(",")]
+    sets = args.sets or SER_SETS
+    symbols = sets * VECTORS_PER_SET * N_ANT
+    label = backend.kind
+    print(f"SER at the floating-point model's 1e-2 point, backend {label}: {sets} channel sets of "
+          f"{VECTORS_PER_SET} vectors ({symbols} symbols, expected {TARGET_SER * symbols:.0f} errors >= "
+          f"{REQUIRED_ERRORS} for a +/-{RELATIVE_HALF_WIDTH:.0%} 95% binomial interval), seed "
+          f"SEED_ACCURACY={dh_channel.SEED_ACCURACY}")
+    failures = []
+    with multiprocessing.Pool(args.jobs) as pool:
+        for modulation in modulations:
+            name = MOD_NAMES[modulation]
+            started = time.time()
+            snr_db, float_per_set = find_float_snr(pool, modulation, dh_channel.SEED_ACCURACY, sets)
+            float_ser = ser_of(float_per_set, sets)
+            print(f"MEASURE float_snr_at_ser_1e-2 {name} = {snr_db:.2f} dB (float SER there {float_ser:.5f})")
+            dut_per_set = backend.errors(dh_channel.SEED_ACCURACY, sets, snr_db, [modulation] * N_ANT, f"ser_{name}")
+            dut_ser = ser_of(dut_per_set, sets)
+            relative = (dut_ser - float_ser) / float_ser
+            low, high = wilson(int(np.sum(dut_per_set)), symbols)
+            batch_low, batch_high = batch_interval(dut_per_set)
+            float_low, float_high = batch_interval(float_per_set)
+
+            def relative_of(index):
+                total = np.sum(float_per_set[index])
+                return (np.sum(dut_per_set[index]) - total) / total if total else np.nan
+
+            rel_low, rel_high = bootstrap(relative_of, sets)
+            passed = abs(relative) <= TARGET_RELATIVE
+            print(f"MEASURE {label}_ser {name} = {dut_ser:.5f} ({int(np.sum(dut_per_set))} errors in {symbols} symbols)"
+                  f" at {snr_db:.2f} dB")
+            print(f"MEASURE {label}_ser_interval_95 {name} binomial = [{low:.5f}, {high:.5f}] "
+                  f"(+/-{(high - low) / 2 / dut_ser:.1%}), between sets = [{batch_low:.5f}, {batch_high:.5f}]")
+            print(f"MEASURE float_ser {name} = {float_ser:.5f} ({int(np.sum(float_per_set))} errors), between sets "
+                  f"[{float_low:.5f}, {float_high:.5f}]")
+            print(f"MEASURE {label}_vs_float_relative {name} = {relative:+.2%} (paired 95% interval over sets "
+                  f"[{rel_low:+.2%}, {rel_high:+.2%}]), target |difference| <= {TARGET_RELATIVE:.0%}: "
+                  f"{'met' if passed else 'MISSED'} ({time.time() - started:.0f} s)")
+            if not passed:
+                failures.append(f"{name} {relative:+.2%}")
+    if backend.kind == "rtl":
+        print(f"MEASURE rtl_harness vectors={backend.vectors} beats_checked_against_c_model={backend.beats_checked} "
+              f"cycles={backend.cycles}")
+    verdict = "PASSED" if not failures else "FAILED"
+    print(f"TEST {verdict} (backend {label}, SER within {TARGET_RELATIVE:.0%} of the floating-point model"
+          f"{': missed ' + ', '.join(failures) if failures else ''})")
+    return 0 if not failures else 1
+
+
+def crossing(snrs, sers):
+    """SNR where the curve first falls to TARGET_SER, linear in log10(SER) between grid points."""
+    target = math.log10(TARGET_SER)
+    for index in range(len(snrs) - 1):
+        if sers[index] > TARGET_SER >= sers[index + 1]:
+            a = math.log10(sers[index])
+            b = math.log10(max(sers[index + 1], 1e-9))
+            return snrs[index] + (a - target) / (a - b) * (snrs[index + 1] - snrs[index])
+    return float("nan")
+
+
+def command_ml(args):
+    backend = Backend(args.backend, args.binary, args.work, args.jobs)
+    label = backend.kind
+    modulation = [QAM16] * N_ANT
+    sets = args.sets or ML_SETS
+    grid = ML_GRID_DB
+    symbols = sets * VECTORS_PER_SET * N_ANT
+    print(f"16-QAM SER curves, backend {label}: {sets} channel sets of {VECTORS_PER_SET} vectors per point "
+          f"({symbols} symbols), seed SEED_ML={dh_channel.SEED_ML}, the same channels and noise at every SNR")
+    curves = {"ml": [], label: [], "float": []}
+    with multiprocessing.Pool(args.jobs) as pool:
+        for snr_db in grid:
+            started = time.time()
+            jobs = [(dh_channel.SEED_ML, index, snr_db, modulation) for index in range(sets)]
+            curves["ml"].append(np.array(pool.map(ml_errors, jobs)))
+            curves["float"].append(np.array(pool.map(float_errors, jobs)))
+            curves[label].append(backend.errors(dh_channel.SEED_ML, sets, snr_db, modulation, f"ml_{snr_db:g}"))
+            print(f"MEASURE ser_curve 16qam {snr_db:5.2f} dB: ml {ser_of(curves['ml'][-1], sets):.5f}  "
+                  f"{label} {ser_of(curves[label][-1], sets):.5f}  float {ser_of(curves['float'][-1], sets):.5f}  "
+                  f"({time.time() - started:.0f} s)", flush=True)
+    errors = {name: np.array(values) for name, values in curves.items()}
+
+    def point(name, index=None):
+        chosen = errors[name] if index is None else errors[name][:, index]
+        return crossing(grid, [np.sum(row) / (chosen.shape[1] * VECTORS_PER_SET * N_ANT) for row in chosen])
+
+    ml_snr = point("ml")
+    dut_snr = point(label)
+    float_snr = point("float")
+    gap = dut_snr - ml_snr
+    gap_low, gap_high = bootstrap(lambda index: point(label, index) - point("ml", index), sets)
+    print(f"MEASURE ml_snr_at_ser_1e-2 16qam = {ml_snr:.2f} dB")
+    print(f"MEASURE {label}_snr_at_ser_1e-2 16qam = {dut_snr:.2f} dB")
+    print(f"MEASURE float_snr_at_ser_1e-2 16qam = {float_snr:.2f} dB (this grid and seed)")
+    passed = np.isfinite(gap) and gap <= TARGET_ML_GAP_DB
+    print(f"MEASURE {label}_gap_to_ml 16qam = {gap:.2f} dB (paired 95% interval over sets [{gap_low:.2f}, "
+          f"{gap_high:.2f}] dB), target <= {TARGET_ML_GAP_DB} dB: {'met' if passed else 'MISSED'}")
+    if backend.kind == "rtl":
+        print(f"MEASURE rtl_harness vectors={backend.vectors} beats_checked_against_c_model={backend.beats_checked} "
+              f"cycles={backend.cycles}")
+    verdict = "PASSED" if passed else "FAILED"
+    print(f"TEST {verdict} (backend {label}, gap to exhaustive ML {gap:.2f} dB at SER 1e-2, target "
+          f"{TARGET_ML_GAP_DB} dB)")
+    return 0 if passed else 1
+
+
+def smoke_sets():
+    return [dh_channel.make_set(dh_channel.SEED_SMOKE, index, snr_db, SMOKE_MODULATION, SMOKE_VECTORS)
+            for index, snr_db in enumerate(SMOKE_SNR_DB)]
+
+
+def command_smoke_gen(args):
+    folder = Path(args.dir)
+    folder.mkdir(parents=True, exist_ok=True)
+    channel_sets = smoke_sets()
+    dh_stimulus.write_stimulus(folder / "smoke.stim", channel_sets, CONFIG)
+    results = [dh_float_model.detect_set(channel_set, CONFIG) for channel_set in channel_sets]
+    np.savez(folder / "smoke_float.npz", **{key: np.concatenate([result[key] for result in results])
+                                            for key in ("level_i", "level_q", "llr_port")})
+    print(f"smoke stimulus: {len(channel_sets)} sets of {SMOKE_VECTORS} vectors at {SMOKE_SNR_DB} dB, modulation "
+          f"by stream {[MOD_NAMES[code] for code in SMOKE_MODULATION]}, written to {folder}")
+    return 0
+
+
+def command_smoke_check(args):
+    folder = Path(args.dir)
+    channel_sets = smoke_sets()
+    tags = list(range(SMOKE_VECTORS * len(channel_sets)))
+    results = dh_stimulus.read_results(folder / "smoke.out")
+    problems = dh_stimulus.check_results(results, channel_sets, tags)
+    if problems:
+        for problem in problems:
+            print(f"ERROR: {problem}")
+        return 1
+    expected = np.load(folder / "smoke_float.npz")
+    level_i, level_q = dh_stimulus.hard_decisions(results["llr"], SMOKE_MODULATION)
+    used = results["keep"] == 1
+    worst = 1.0
+    for index, channel_set in enumerate(channel_sets):
+        part = slice(index * SMOKE_VECTORS, (index + 1) * SMOKE_VECTORS)
+        same = (level_i[part] == expected["level_i"][part]) & (level_q[part] == expected["level_q"][part])
+        agreement = float(np.mean(same))
+        worst = min(worst, agreement)
+        llr_equal = float(np.mean(results["llr"][part][used[part]] == expected["llr_port"][part][used[part]]))
+        sent = {"level_i": channel_set.level_i, "level_q": channel_set.level_q}
+        bit_exact_ser = symbol_errors({"level_i": level_i[part], "level_q": level_q[part]}, channel_set) / same.size
+        float_ser = symbol_errors({"level_i": expected["level_i"][part], "level_q": expected["level_q"][part]},
+                                  channel_set) / same.size
+        snr_db = SMOKE_SNR_DB[index]
+        print(f"MEASURE smoke_float_vs_bit_exact {snr_db:g} dB symbol_agreement = {agreement:.4f} "
+              f"({int(np.sum(~same))} of {same.size} symbols differ), bound >= {SMOKE_MIN_AGREEMENT}")
+        print(f"MEASURE smoke {snr_db:g} dB: SER bit-exact {bit_exact_ser:.4f}, float {float_ser:.4f}, "
+              f"LLR lanes equal {llr_equal:.4f}")
+        for vector, stream in list(zip(*np.nonzero(~same)))[:3]:
+            print(f"  differs: vector {vector} stream {stream} float ({expected['level_i'][part][vector, stream]}, "
+                  f"{expected['level_q'][part][vector, stream]}) bit-exact ({level_i[part][vector, stream]}, "
+                  f"{level_q[part][vector, stream]}) sent ({sent['level_i'][vector, stream]}, "
+                  f"{sent['level_q'][vector, stream]})")
+    if worst < SMOKE_MIN_AGREEMENT:
+        print("ERROR: the floating-point and bit-exact models disagree beyond the bound")
+        return 1
+    print(f"smoke check: {level_i.size} symbol decisions compared")
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    commands = parser.add_subparsers(dest="command", required=True)
+    for name in ("ser", "ml"):
+        command = commands.add_parser(name)
+        command.add_argument("--backend", choices=("rtl", "cmodel"), default="rtl")
+        command.add_argument("--binary", required=True, help="harness simulation or C-model driver")
+        command.add_argument("--work", default=str(ROOT / "build/accuracy/run"))
+        command.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+        command.add_argument("--sets", type=int, help="channel sets (default from the confidence rule)")
+        if name == "ser":
+            command.add_argument("--modulations", default="16qam,64qam")
+    for name in ("smoke-gen", "smoke-check"):
+        commands.add_parser(name).add_argument("--dir", required=True)
+    args = parser.parse_args()
+    handlers = {"ser": command_ser, "ml": command_ml, "smoke-gen": command_smoke_gen,
+                "smoke-check": command_smoke_check}
+    try:
+        return handlers[args.command](args)
+    except (OSError, RuntimeError, ValueError) as error:
+        print(f"ERROR: {error}")
+        print("TEST FAILED (the measurement could not run)")
+        return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
