@@ -320,35 +320,31 @@ module dh_chan_gram
   assign perm_slot_o = tok_slot_i[PIVOT_OFF];
   assign perm_o = perm_q;
 
+  // Full Hermitian Gram matrix in stream order
+  logic signed [G_W-1:0] full_re[N_ANT][N_ANT];
+  logic signed [G_W-1:0] full_im[N_ANT][N_ANT];
+
+  always_comb begin
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      full_re[a][a] = diag_hold_q[a];
+      full_im[a][a] = '0;
+      for (int unsigned b = a + 1; b < N_ANT; b++) begin
+        full_re[a][b] = pair_re_q[pair_index(a, b)];
+        full_im[a][b] = pair_im_q[pair_index(a, b)];
+        full_re[b][a] = pair_re_q[pair_index(a, b)];
+        full_im[b][a] = -pair_im_q[pair_index(a, b)];
+      end
+    end
+  end
+
   // Permuted Gram matrix into the first step's storage
   always_comb begin
     s_wr_en_o   = tok_valid_i[S_COPY] ? '1 : '0;
     s_wr_bank_o = tok_slot_i[S_COPY][0];
     for (int unsigned i = 0; i < N_ANT; i++) begin
       for (int unsigned j = i; j < N_ANT; j++) begin
-        s_wr_re_o[upper_index(i, j)] = '0;
-        s_wr_im_o[upper_index(i, j)] = '0;
-        if (i == j) begin
-          for (int unsigned c = 0; c < N_ANT; c++) begin
-            if (perm_q[i] == ANT_W'(c)) begin
-              s_wr_re_o[upper_index(i, j)] = S_W'(diag_hold_q[c]);
-            end
-          end
-        end else begin
-          for (int unsigned a = 0; a < N_ANT; a++) begin
-            for (int unsigned b = 0; b < N_ANT; b++) begin
-              if ((a != b) && (perm_q[i] == ANT_W'(a)) && (perm_q[j] == ANT_W'(b))) begin
-                if (a < b) begin
-                  s_wr_re_o[upper_index(i, j)] = S_W'(pair_re_q[pair_index(a, b)]);
-                  s_wr_im_o[upper_index(i, j)] = S_W'(pair_im_q[pair_index(a, b)]);
-                end else begin
-                  s_wr_re_o[upper_index(i, j)] = S_W'(pair_re_q[pair_index(b, a)]);
-                  s_wr_im_o[upper_index(i, j)] = -S_W'(pair_im_q[pair_index(b, a)]);
-                end
-              end
-            end
-          end
-        end
+        s_wr_re_o[upper_index(i, j)] = S_W'(full_re[perm_q[i]][perm_q[j]]);
+        s_wr_im_o[upper_index(i, j)] = S_W'(full_im[perm_q[i]][perm_q[j]]);
       end
     end
   end
@@ -359,14 +355,8 @@ module dh_chan_gram
     t_wr_bank_o = tok_slot_i[T_COPY][0];
     for (int unsigned i = 0; i < N_ANT; i++) begin
       for (int unsigned r = 0; r < N_ANT; r++) begin
-        t_wr_re_o[i*N_ANT+r] = '0;
-        t_wr_im_o[i*N_ANT+r] = '0;
-        for (int unsigned c = 0; c < N_ANT; c++) begin
-          if (perm_q[i] == ANT_W'(c)) begin
-            t_wr_re_o[i*N_ANT+r] = T_W'(h_q[c][r].re) <<< 14;
-            t_wr_im_o[i*N_ANT+r] = T_W'(h_q[c][r].im) <<< 14;
-          end
-        end
+        t_wr_re_o[i*N_ANT+r] = T_W'(h_q[perm_q[i]][r].re) <<< 14;
+        t_wr_im_o[i*N_ANT+r] = T_W'(h_q[perm_q[i]][r].im) <<< 14;
       end
     end
   end
@@ -377,12 +367,7 @@ module dh_chan_gram
   always_ff @(posedge clk_i) begin
     if (tok_valid_i[PIVOT_OFF]) begin
       for (int unsigned i = 0; i < N_ANT; i++) begin
-        dividend_q[i] <= '0;
-        for (int unsigned c = 0; c < N_ANT; c++) begin
-          if (perm_q[i] == ANT_W'(c)) begin
-            dividend_q[i] <= {ENERGY_W'(diag_hold_q[c] - G_W'({nvar_q, 10'b0})), 12'b0};
-          end
-        end
+        dividend_q[i] <= {ENERGY_W'(diag_hold_q[perm_q[i]] - G_W'({nvar_q, 10'b0})), 12'b0};
       end
     end
   end
