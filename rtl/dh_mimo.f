@@ -25,3 +25,5 @@ rtl/dh_chan_scale.sv
 rtl/dh_chan_update.sv
 rtl/dh_divider.sv
 rtl/dh_isqrt.sv
+rtl/dh_chan_gram.sv
+rtl/dh_chan_column_step.sv
