@@ -117,7 +117,8 @@ root's gain is therefore at least 1.0 (4096) for any nonzero H.
 6. For every row r: t = (a_i[r] << 14) - sum over k < i of r_off(k,i) q_k[r], and q_i[r] =
    sat(rnd(t inv_r[i], 28), 16), LSB 2^-14. When the floor applied, q_i is zero instead.
 
-The record stores ``qh[i][r]`` = conj(q_i[r]). ``r_off(i,j)`` is stored at index j(j-1)/2 + i.
+The record stores ``qh[i][r]`` = conj(q_i[r]), with the negated imaginary part saturated to 16 bits
+(-(-32768) becomes 32767). ``r_off(i,j)`` is stored at index j(j-1)/2 + i.
 
 **Noise.** ``inv_nvar`` = 2^23 - 1 when nvar = 0, otherwise usat(floor(2^22 / nvar), 23), LSB 2^-8.
 

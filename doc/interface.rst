@@ -183,7 +183,7 @@ The ordering point is the commit of a set, signalled by ``chan_commit_o``:
 1. The first beat accepted after a set has ended (or after reset) starts a new set. It loads into the bank
    that is not active, and all written bits of that bank are cleared in that cycle.
 2. Vectors keep reading the active bank while the new set loads. After the TLAST beat is accepted, the last
-   record of the set is written within 160 cycles. In the cycle after that write (or, when the set's last
+   record of the set is written within 160 cycles (320 for ``N_ANT`` = 8). In the cycle after that write (or, when the set's last
    tones were dropped, in the cycle after the preprocessor holds no tone of the set) the loading bank
    becomes active, ``chan_commit_o`` is high for that one cycle, STATUS.SET_COMMIT is set and SETS counts
    up.
