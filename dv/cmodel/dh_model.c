@@ -210,7 +210,8 @@ void dh_preproc(const dh_cplx_t h[DH_N_ANT][DH_N_ANT], int64_t nvar, dh_rec_t *r
         q[i][r].im = mul_rnd_sat(t.im, rec->inv_r[i], 28, 16);
       }
       rec->qh[i][r].re = q[i][r].re;
-      rec->qh[i][r].im = -q[i][r].im;
+      /* negating -32768 saturates rather than wrapping */
+      rec->qh[i][r].im = dh_sat(-q[i][r].im, 16);
     }
   }
 
