@@ -27,7 +27,7 @@ endif
 ELAB_FILELIST = $(call filelist,$(DEFAULT_BUILD))
 SYNTH_FILELIST = $(call filelist,$(DEFAULT_BUILD))
 
-.PHONY: help lint test elab synth ci versions print-team-tools partial-lists clean
+.PHONY: help lint test elab synth ci formal mutants versions print-team-tools partial-lists clean
 
 help:
 	@echo "make lint   Verilator -Wall and slang on the 2x2, 4x4 and 8x8 builds (TOP=$(TOP))"
@@ -35,6 +35,8 @@ help:
 	@echo "make elab   synthesis lint of the default build"
 	@echo "make synth  synthesis of the default build at the slow corner"
 	@echo "make ci     lint, test and elab with one closing count"
+	@echo "make formal every proof under dv/formal, and the same properties as assertions in the simulator"
+	@echo "make mutants the mutant table's rows of the units in dv/mutants/units.txt"
 
 partial-lists:
 ifeq ($(PARTIAL),1)
@@ -91,6 +93,59 @@ ci:
 	@if $(MAKE) --no-print-directory elab; then echo "PASS elab"; else echo "FAIL elab"; fi \
 	  | tee /dev/stderr | tail -n 1 > $(BUILD)/ci/elab.result
 	@$(PYTHON) dv/scripts/summary.py $(BUILD)/ci/lint.result $(BUILD)/ci/test.result $(BUILD)/ci/elab.result
+
+# Proofs, each failing on a failed or undecided property, then the benches that hold the same properties
+# as concurrent assertions, in the team simulator
+FORMAL_TIMEOUT ?= 1800
+FORMAL_SVA_BENCHES ?= order_sva
+
+formal:
+	@command -v sby >/dev/null || { echo "ERROR: sby not found"; echo "0 passed, 1 failed"; exit 1; }
+	@command -v $(firstword $(TEAM_SIM_RUN)) >/dev/null || \
+	  { echo "ERROR: the team simulator is not found"; echo "0 passed, 1 failed"; exit 1; }
+	@mkdir -p $(BUILD)/formal; passed=0; failed=0; \
+	proofs=$$(find dv/formal -name '*.sby' | sort); \
+	if [ -z "$$proofs" ]; then echo "FAIL formal: no proof found"; failed=1; fi; \
+	for proof in $$proofs; do \
+	  name=$$(basename "$$(dirname "$$proof")"); \
+	  [ "$$(basename "$$proof" .sby)" = "$$name" ] || name=$${name}_$$(basename "$$proof" .sby); \
+	  log=$(CURDIR)/$(BUILD)/formal/$$name.log; start=$$(date +%s); \
+	  (cd "$$(dirname "$$proof")" && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) \
+	    sby -f --prefix "$(CURDIR)/$(BUILD)/formal/$$name" "$$(basename "$$proof")") > "$$log" 2>&1 </dev/null; \
+	  status=$$?; \
+	  finished=$$(grep -c 'DONE (' "$$log"); other=$$(grep 'DONE (' "$$log" | grep -v -c 'DONE (PASS'); \
+	  if [ $$status -eq 0 ] && [ $$finished -gt 0 ] && [ $$other -eq 0 ]; then \
+	    echo "PASS formal/$$name ($$(( $$(date +%s) - start )) s)"; passed=$$((passed + 1)); \
+	  else \
+	    echo "FAIL formal/$$name (exit status $$status; log $(BUILD)/formal/$$name.log)"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	for bench in $(FORMAL_SVA_BENCHES); do \
+	  folder=dv/unit/$$bench; seed=0; \
+	  defines="+incdir+rtl $$(sed 's#//.*##' $$folder/defines.f 2>/dev/null | tr '\n' ' ')"; \
+	  while read -r test plusargs; do \
+	    case "$$test" in ""|"#"*|@*) continue ;; esac; \
+	    seed=$$((seed + 1)); log=$(BUILD)/formal/$$bench-$$test.log; \
+	    command=$$(echo '$(TEAM_SIM_RUN)' | sed -e "s#{top}#tb_$$bench#" -e "s#{seed}#$$seed#" \
+	      -e "s#{cache}#$(BUILD)/formal/cache_$$bench#" -e "s#{defines}#$$defines#" \
+	      -e "s#{files}#$$folder/files.f#" -e "s#{dpi}##" -e "s#{plusargs}#$${plusargs%%#*}#"); \
+	    if timeout $(TEST_TIMEOUT) $$command > "$$log" 2>&1 </dev/null && grep -q '^TEST PASSED' "$$log" && \
+	      ! grep -E -q '%Error|Error:|\bERROR\b' "$$log"; then \
+	      echo "PASS formal/$$bench/$$test [$(TEAM_SIM_NAME)]"; passed=$$((passed + 1)); \
+	    else \
+	      echo "FAIL formal/$$bench/$$test [$(TEAM_SIM_NAME)] (log $$log)"; failed=$$((failed + 1)); \
+	    fi; \
+	  done < $$folder/tests.txt; \
+	done; \
+	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
+# Mutants of the units whose tests pass, each in a copy of the repository under $(BUILD)/mutants
+MUTANT_TIMEOUT ?= 900
+
+mutants:
+	@test -f dv/mutants/mutants.tsv || \
+	  { echo "ERROR: no mutant table dv/mutants/mutants.tsv"; echo "0 passed, 1 failed"; exit 1; }
+	@bash dv/mutants/run.sh --units dv/mutants/units.txt --jobs $(NPROC) --timeout $(MUTANT_TIMEOUT) all
 
 print-team-tools:
 	@echo $(TEAM_TOOLS)
