@@ -136,9 +136,18 @@ package dh_tb_env_pkg;
       channel[tone_index] = tone;
     endfunction
 
-    function void queue_set(int first, int count);
+    // A set over tones first to first+count-1. A tone keeps the channel it had (so vectors built
+    // before the commit still match) and gets a new noise variance, which changes its record.
+    function void queue_set(int first, int count, bit fresh = 1'b0);
       int nvar = random_nvar();
-      for (int t = 0; t < count; t++) queue_tone(first + t, random_tone(nvar), t == count - 1);
+      for (int t = 0; t < count; t++) begin
+        dh_tb_tone_t tone = random_tone(nvar);
+        if (!fresh && channel.exists(first + t)) begin
+          tone = channel[first + t];
+          tone.nvar = nvar;
+        end
+        queue_tone(first + t, tone, t == count - 1);
+      end
     endfunction
 
     // Vector input
@@ -147,9 +156,21 @@ package dh_tb_env_pkg;
       tag = (tag + 1) & 32'hFFFF;
     endfunction
 
+    // A vector from the channel of its tone when there is one; its sent bits go to the scoreboard
     function void queue_vector(int tone_index);
-      if (channel.exists(tone_index)) queue_y(tone_index, received(channel[tone_index], modulation));
-      else queue_y(tone_index, random_vec(12000));
+      if (channel.exists(tone_index)) begin
+        int level_i[N_ANT];
+        int level_q[N_ANT];
+        logic [LLR_KEEP_W-1:0] bits;
+        logic [LLR_KEEP_W-1:0] mask;
+        dh_tb_vec_t y = received(channel[tone_index], modulation, level_i, level_q);
+        symbol_bits(modulation, level_i, level_q, bits, mask);
+        sb.sent_bits[tag] = bits;
+        sb.sent_mask[tag] = mask;
+        queue_y(tone_index, y);
+      end else begin
+        queue_y(tone_index, random_vec(12000));
+      end
     endfunction
 
     function void queue_vectors(int count, int first_tone, int tones);
@@ -238,6 +259,7 @@ package dh_tb_env_pkg;
     task finish();
       drain();
       sb.check_drained();
+      $display("MEASURE hard_bit_errors=%0d of %0d", sb.hard_bit_errors, sb.hard_bits);
       if (sb.errors == 0 && ctrl.assert_failures == 0 && sb.checks > 0) begin
         $display("TEST PASSED (%0d checks)", sb.checks);
         $finish;

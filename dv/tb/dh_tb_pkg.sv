@@ -288,15 +288,36 @@ package dh_tb_pkg;
     im = int'((vq * (64'sd1 <<< 24) + (vq < 0 ? -ka / 2 : ka / 2)) / ka);
   endfunction
 
-  // y = H s + n with random symbols of the given modulations
-  function automatic dh_tb_vec_t received(dh_tb_tone_t tone, dh_tb_mod_t modulation);
+  // Gray-labelled bits of a symbol in LLR lane order, and the lanes they use
+  function automatic void symbol_bits(dh_tb_mod_t modulation, int level_i[N_ANT], int level_q[N_ANT],
+                                      output logic [LLR_KEEP_W-1:0] bits, output logic [LLR_KEEP_W-1:0] mask);
+    bits = '0;
+    mask = '0;
+    for (int s = 0; s < N_ANT; s++) begin
+      int m = modulation[s] + 1;
+      int gray_i = level_i[s] ^ (level_i[s] >> 1);
+      int gray_q = level_q[s] ^ (level_q[s] >> 1);
+      for (int b = 0; b < m; b++) begin
+        bits[8*s+b] = 1'(gray_i >> (m - 1 - b));
+        bits[8*s+m+b] = 1'(gray_q >> (m - 1 - b));
+        mask[8*s+b] = 1'b1;
+        mask[8*s+m+b] = 1'b1;
+      end
+    end
+  endfunction
+
+  // y = H s + n with random symbols of the given modulations; the level indices are returned
+  function automatic dh_tb_vec_t received(dh_tb_tone_t tone, dh_tb_mod_t modulation, output int level_i[N_ANT],
+                                          output int level_q[N_ANT]);
     dh_tb_vec_t y;
     int s_re[N_ANT];
     int s_im[N_ANT];
     int unsigned deviation;
     for (int c = 0; c < N_ANT; c++) begin
       int levels = 2 << modulation[c];
-      symbol(modulation[c], $urandom_range(levels - 1), $urandom_range(levels - 1), s_re[c], s_im[c]);
+      level_i[c] = $urandom_range(levels - 1);
+      level_q[c] = $urandom_range(levels - 1);
+      symbol(modulation[c], level_i[c], level_q[c], s_re[c], s_im[c]);
     end
     deviation = int'(isqrt(longint'(tone.nvar) * 512));
     for (int r = 0; r < N_ANT; r++) begin

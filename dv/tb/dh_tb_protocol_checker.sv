@@ -50,6 +50,11 @@ module dh_tb_protocol_checker
   initial failures = 0;
   assign failures_o = failures;
 
+  // Reset nets that start low see no falling edge, so the first edge is left out
+  logic armed;
+  initial armed = 1'b0;
+  always @(posedge clk_i) armed <= 1'b1;
+
   logic active;
   logic y_accept;
   logic chan0_accept;
@@ -59,10 +64,12 @@ module dh_tb_protocol_checker
 
   // Nothing taken or offered in reset
   quiet_in_reset : assert property (@(posedge clk_i)
-    !active |-> (!s_y_tready_o && !s_chan_tready_o && !pready_o && !m_llr_tvalid_o && !irq_o && !chan_commit_o))
+    (armed && !active) |-> (!s_y_tready_o && !s_chan_tready_o && !pready_o && !m_llr_tvalid_o && !irq_o && !chan_commit_o))
   else begin
     failures++;
-    $error("a TREADY, PREADY, TVALID, irq_o or chan_commit_o is high in reset");
+    $error("in reset: s_y_tready_o %b s_chan_tready_o %b pready_o %b m_llr_tvalid_o %b irq_o %b chan_commit_o %b",
+           $sampled(s_y_tready_o), $sampled(s_chan_tready_o), $sampled(pready_o), $sampled(m_llr_tvalid_o),
+           $sampled(irq_o), $sampled(chan_commit_o));
   end
 
   control_known : assert property (@(posedge clk_i) disable iff (!active)

@@ -95,6 +95,13 @@ package dh_tb_scoreboard_pkg;
     // Watchdog
     int unsigned idle_ready_cycles;
 
+    // Hard decisions against the sent symbols, for information
+    logic [LLR_KEEP_W-1:0] sent_bits[int];
+    logic [LLR_KEEP_W-1:0] sent_mask[int];
+    int unsigned hard_bits;
+    int unsigned hard_bit_errors;
+    bit show_beats;
+
     function new(virtual dh_tb_ctrl_if ctrl, virtual dh_tb_stream_if y_vif,
                  virtual dh_tb_stream_if chan_vif, virtual dh_tb_llr_if llr_vif,
                  virtual dh_tb_apb_if apb_vif);
@@ -115,6 +122,9 @@ package dh_tb_scoreboard_pkg;
       latency_count = 0;
       commit_latency_max = 0;
       interval_max = 0;
+      hard_bits = 0;
+      hard_bit_errors = 0;
+      show_beats = $test$plusargs("show_beats");
       write_accept_same_edge = 0;
       accept_in_commit_cycle = 0;
       accept_near_commit = 0;
@@ -328,6 +338,27 @@ package dh_tb_scoreboard_pkg;
                          " data 0x%h\n  expected tuser 0x%08h tlast %0d keep 0x%h data 0x%h"},
                         vector.tone, vector.tag, seen_user, seen_last, seen_keep, seen_data, user, last,
                         keep, data));
+      end
+
+      if (show_beats) begin
+        $display("beat tone %0d tag 0x%04h err %0d bank %0d keep 0x%h data 0x%h", seen_user[11:0], seen_user[27:12],
+                 err, seen_user[28], seen_keep, seen_data);
+      end
+
+      // Sent bits against the LLR signs, where the vector was built with the modulation in force
+      if (sent_mask.exists(int'(vector.tag))) begin
+        logic [LLR_KEEP_W-1:0] mask = sent_mask[int'(vector.tag)];
+        logic [LLR_KEEP_W-1:0] bits = sent_bits[int'(vector.tag)];
+        if (err == 2'd0 && mask == vector.keep) begin
+          for (int lane = 0; lane < LLR_KEEP_W; lane++) begin
+            if (mask[lane]) begin
+              hard_bits++;
+              if (seen_data[8*lane+7] != bits[lane]) hard_bit_errors++;
+            end
+          end
+        end
+        sent_mask.delete(int'(vector.tag));
+        sent_bits.delete(int'(vector.tag));
       end
 
       // Against the testbench's own record of the vector
