@@ -145,7 +145,8 @@ MUTANT_TIMEOUT ?= 900
 mutants:
 	@test -f dv/mutants/mutants.tsv || \
 	  { echo "ERROR: no mutant table dv/mutants/mutants.tsv"; echo "0 passed, 1 failed"; exit 1; }
-	@bash dv/mutants/run.sh --units dv/mutants/units.txt --jobs $(NPROC) --timeout $(MUTANT_TIMEOUT) all
+	@TEAM_SIM_RUN='$(TEAM_SIM_RUN)' TEAM_SIM_DPI='$(TEAM_SIM_DPI)' \
+	  bash dv/mutants/run.sh --units dv/mutants/units.txt --jobs $(NPROC) --timeout $(MUTANT_TIMEOUT) all
 
 print-team-tools:
 	@echo $(TEAM_TOOLS)

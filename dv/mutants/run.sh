@@ -3,7 +3,9 @@
 # build/mutants/ID.
 #
 # A mutant is killed when its test fails by a check, an assertion or the testbench's watchdog. A test
-# that passes leaves it survived. A build error and a wall-clock time-out are no kill.
+# that passes leaves it survived. A build error and a wall-clock time-out are no kill. Unit tests run
+# through dv/scripts/run_tests.py; top-level tests run in the team simulator from TEAM_SIM_RUN and
+# TEAM_SIM_DPI (set by make), because the top level takes too long to build for each mutant otherwise.
 #
 # Usage: dv/mutants/run.sh [--table FILE] [--units FILE] [--jobs N] [--timeout S] [all | ID...]
 #   --units FILE  run only the rows whose unit is listed in FILE (one unit a line)
@@ -14,6 +16,8 @@ cd "$root"
 
 table=dv/mutants/mutants.tsv
 units_file=""
+TEAM_SIM_RUN=${TEAM_SIM_RUN:-}
+TEAM_SIM_DPI=${TEAM_SIM_DPI:-}
 jobs=$(nproc 2>/dev/null || echo 2)
 timeout=600
 ids=()
@@ -66,6 +70,52 @@ if [ ! -s "$selected" ]; then
   exit 1
 fi
 
+# Top-level test in the team simulator, in the current folder; prints one runner-style result line
+run_top() {
+  local name=$1 work=build/team line plusargs defines flags source object objects=() vltstd command status
+  mkdir -p "$work"
+  line=$(sed 's/#.*//' dv/tb/tests.txt | awk -v name="$name" '$1 == name')
+  if [ -z "$line" ]; then
+    echo "FAIL top/$name (no such test)"
+    return
+  fi
+  plusargs=$(echo "$line" | cut -d' ' -f2-)
+  defines=$(grep -h '^+define+' rtl/build_4x4.f | tr '\n' ' ')
+  vltstd=$(verilator --getenv VERILATOR_ROOT)/include/vltstd
+  flags=(-O2 -std=gnu11 -fPIC "-I$vltstd" -Idv/cmodel)
+  for define in $defines; do
+    flags+=("-D${define#+define+}")
+  done
+  for source in $(sed 's#//.*##' dv/tb/csrc.f); do
+    object=$work/$(basename "$source" .c).o
+    cc "${flags[@]}" -c "$source" -o "$object" || { echo "FAIL top/$name (build failed: C model)"; return; }
+    objects+=("$object")
+  done
+  cc -shared -o "$work/libdpi.so" "${objects[@]}" || { echo "FAIL top/$name (build failed: DPI library)"; return; }
+
+  command=${TEAM_SIM_RUN//\{top\}/tb_dh_mimo_top}
+  command=${command//\{seed\}/1}
+  command=${command//\{cache\}/$work/cache}
+  command=${command//\{defines\}/$defines +incdir+rtl}
+  command=${command//\{files\}/dv/tb/files.f}
+  command=${command//\{dpi\}/${TEAM_SIM_DPI//\{lib\}/$work/libdpi}}
+  command=${command//\{plusargs\}/$plusargs}
+  timeout "$timeout" $command > "$work/$name.log" 2>&1 </dev/null
+  status=$?
+  if [ "$status" -eq 124 ]; then
+    echo "FAIL top/$name (time-out after $timeout s)"
+  elif ! grep -q '^test ' "$work/$name.log"; then
+    echo "FAIL top/$name (build failed, see $work/$name.log)"
+  elif [ "$status" -eq 0 ] && grep -q '^TEST PASSED' "$work/$name.log" &&
+    ! grep -E -q -i '%Error|Error:|\bERROR\b' "$work/$name.log"; then
+    echo "PASS top/$name"
+  else
+    echo "FAIL top/$name (exit status $status, see $work/$name.log)"
+    false
+  fi
+}
+export -f run_top
+
 # One mutant: copy, apply, run its test, classify
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
@@ -87,8 +137,12 @@ run_one() {
   bench=${test%%/*}
   name=${test#*/}
   log=$copy/run.log
-  (cd "$copy" && python3 dv/scripts/run_tests.py --jobs 1 --timeout "$timeout" --build-dir build/sim \
-    --only "^${bench}\$" --filter "^${bench}/${name}\$") > "$log" 2>&1
+  if [ "$bench" = top ]; then
+    (cd "$copy" && run_top "$name") > "$log" 2>&1
+  else
+    (cd "$copy" && python3 dv/scripts/run_tests.py --jobs 1 --timeout "$timeout" --build-dir build/sim \
+      --only "^${bench}\$" --filter "^${bench}/${name}\$") > "$log" 2>&1
+  fi
   status=$?
 
   result=$(grep -E "^(PASS|FAIL) ${bench}/${name} " "$log" | head -n 1)
@@ -107,7 +161,12 @@ run_one() {
   fi
 }
 export -f run_one
-export out timeout
+export out timeout TEAM_SIM_RUN TEAM_SIM_DPI
+
+if grep -q $'\ttop/' "$selected" && [ -z "${TEAM_SIM_RUN:-}" ]; then
+  echo "ERROR: top-level rows need the team simulator's command (TEAM_SIM_RUN, set by make)"
+  exit 1
+fi
 
 # Each row runs in the background, at most jobs at once
 running=0
