@@ -72,6 +72,9 @@ module dh_chan_column_step
   localparam int unsigned R_SLOTS = (N_TRAIL > 0) ? N_TRAIL : 1;
   localparam int unsigned OP_W = 38;
   localparam int unsigned DIVIDEND_W = 29;
+  // Every read of a tone's S and T ends before OFF_OUT + N_ANT^2, and the next tone's writes start
+  // CHAN_II after this tone's, so a second bank is only needed when tones come closer than that
+  localparam int unsigned BANKS = (CHAN_II >= OFF_OUT + N_ANT * N_ANT) ? 1 : 2;
 
   // Upper-triangle index of S[j][l], j <= l
   function automatic int unsigned upper_index(input int unsigned j, input int unsigned l);
@@ -125,27 +128,35 @@ module dh_chan_column_step
     return tok_valid_i[BASE+offset];
   endfunction
 
-  function automatic logic bank(input int unsigned offset);
+  function automatic logic parity(input int unsigned offset);
     return tok_slot_i[BASE+offset][0];
   endfunction
 
+  function automatic int unsigned bank_index(input logic odd);
+    return (BANKS > 1) ? int'(odd) : 0;
+  endfunction
+
+  function automatic int unsigned bank(input int unsigned offset);
+    return bank_index(parity(offset));
+  endfunction
+
   // Storage of S and T for this step, banked by tone parity
-  logic signed [S_W-1:0] s_re_q[2][N_TRI];
-  logic signed [S_W-1:0] s_im_q[2][N_TRI];
-  logic signed [T_W-1:0] t_re_q[2][N_ANT*N_ANT];
-  logic signed [T_W-1:0] t_im_q[2][N_ANT*N_ANT];
+  logic signed [S_W-1:0] s_re_q[BANKS][N_TRI];
+  logic signed [S_W-1:0] s_im_q[BANKS][N_TRI];
+  logic signed [T_W-1:0] t_re_q[BANKS][N_ANT*N_ANT];
+  logic signed [T_W-1:0] t_im_q[BANKS][N_ANT*N_ANT];
 
   always_ff @(posedge clk_i) begin
     for (int unsigned e = 0; e < N_TRI; e++) begin
       if (s_wr_en_i[e]) begin
-        s_re_q[s_wr_bank_i][e] <= s_wr_re_i[e];
-        s_im_q[s_wr_bank_i][e] <= s_wr_im_i[e];
+        s_re_q[bank_index(s_wr_bank_i)][e] <= s_wr_re_i[e];
+        s_im_q[bank_index(s_wr_bank_i)][e] <= s_wr_im_i[e];
       end
     end
     for (int unsigned e = 0; e < N_ANT * N_ANT; e++) begin
       if (t_wr_en_i[e]) begin
-        t_re_q[t_wr_bank_i][e] <= t_wr_re_i[e];
-        t_im_q[t_wr_bank_i][e] <= t_wr_im_i[e];
+        t_re_q[bank_index(t_wr_bank_i)][e] <= t_wr_re_i[e];
+        t_im_q[bank_index(t_wr_bank_i)][e] <= t_wr_im_i[e];
       end
     end
   end
@@ -434,7 +445,7 @@ module dh_chan_column_step
       for (int unsigned i = 1; i < N_LANE_A; i++) begin
         if (tok(OFF_OUT + i + 3)) begin
           next_s_en_o[upper_index(lane_a_row(i), lane_a_col(i))] = 1'b1;
-          next_s_bank_o = bank(OFF_OUT + i + 3);
+          next_s_bank_o = parity(OFF_OUT + i + 3);
         end
       end
       next_t_en_o   = '0;
@@ -443,7 +454,7 @@ module dh_chan_column_step
         for (int unsigned r = 0; r < N_ANT; r++) begin
           if (tok(OFF_OUT + N_TRAIL + (j - ROW - 1) * N_ANT + r + 3)) begin
             next_t_en_o[j*N_ANT+r] = 1'b1;
-            next_t_bank_o = bank(OFF_OUT + N_TRAIL + (j - ROW - 1) * N_ANT + r + 3);
+            next_t_bank_o = parity(OFF_OUT + N_TRAIL + (j - ROW - 1) * N_ANT + r + 3);
           end
         end
       end

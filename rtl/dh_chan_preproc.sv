@@ -32,9 +32,25 @@ module dh_chan_preproc
   localparam int unsigned T_COPY = (CHAN_II < 23 + N_ANT) ? CHAN_II : 23 + N_ANT;
   localparam int unsigned SLOTS_NEEDED = (LATENCY + CHAN_II) / CHAN_II;
   localparam int unsigned TONE_SLOT_W = (SLOTS_NEEDED > 2) ? $clog2(SLOTS_NEEDED) : 1;
-  localparam int unsigned SLOTS = 1 << TONE_SLOT_W;
   localparam int unsigned N_TRI = N_ANT * (N_ANT + 1) / 2;
   localparam int unsigned N_T = N_ANT * N_ANT;
+
+  // Entries a record group needs: tones in flight from its first write to the output, as a power of two
+  function automatic int unsigned group_depth(input int unsigned first);
+    int unsigned need;
+    int unsigned depth;
+    need  = (LATENCY - first) / CHAN_II + 1;
+    depth = 1;
+    while (depth < need) begin
+      depth = depth * 2;
+    end
+    return depth;
+  endfunction
+
+  function automatic int unsigned group_index(input logic [TONE_SLOT_W-1:0] slot,
+                                              input int unsigned depth);
+    return int'(slot) & (depth - 1);
+  endfunction
 
   // Internal widths of S (Gram and Schur complements) and T (scaled columns)
   localparam int unsigned S_W = 41 + $clog2(N_ANT);
@@ -200,47 +216,121 @@ module dh_chan_preproc
     end
   end
 
-  // Record assembly by tone slot
-  dh_chan_rec_t rec_q[SLOTS];
-  logic [TONE_AW-1:0] tone_q[SLOTS];
+  // Record assembly. Each group of fields has its own array, as deep as the number of tones that
+  // can be in flight between its first write and the output (rounded up to a power of two, so the
+  // low bits of the tone slot index it). The whole record in one array would hold every field for
+  // the full latency.
+  localparam int unsigned EARLY_DEPTH = group_depth(0);
+
+  typedef struct packed {
+    logic [TONE_AW-1:0]           tone;
+    logic [NVAR_W-1:0]            nvar;
+    logic [N_ANT-1:0][ANT_W-1:0]  perm;
+    logic [N_ANT-1:0][GAIN_W-1:0] gain;
+    logic [INVN_W-1:0]            inv_nvar;
+  } early_t;
+
+  early_t early_q[EARLY_DEPTH];
+  early_t early;
+  logic [TONE_SLOT_W-1:0] out_slot;
+
+  assign out_slot = tok_slot_q[LATENCY];
 
   always_ff @(posedge clk_i) begin
     if (tone_valid_i) begin
-      tone_q[slot_q]     <= tone_index_i;
-      rec_q[slot_q].nvar <= tone_nvar_i;
+      early_q[group_index(slot_q, EARLY_DEPTH)].tone <= tone_index_i;
+      early_q[group_index(slot_q, EARLY_DEPTH)].nvar <= tone_nvar_i;
     end
     if (perm_wr) begin
-      rec_q[perm_slot].perm <= perm;
+      early_q[group_index(perm_slot, EARLY_DEPTH)].perm <= perm;
     end
     if (gain_wr) begin
-      rec_q[gain_slot].gain     <= gain;
-      rec_q[gain_slot].inv_nvar <= inv_nvar;
-    end
-    for (int unsigned k = 0; k < N_ANT; k++) begin
-      if (rdiag_wr[k]) begin
-        rec_q[rdiag_slot[k]].r_diag[k] <= rdiag[k];
-      end
-      if (invr_wr[k]) begin
-        rec_q[invr_slot[k]].inv_r[k] <= invr[k];
-      end
-      for (int unsigned j = k + 1; j < N_ANT; j++) begin
-        if (roff_wr[k][j]) begin
-          rec_q[roff_slot[k]].r_off[tri_index(k, j)] <= roff[k];
-        end
-      end
-      for (int unsigned r = 0; r < N_ANT; r++) begin
-        if (q_wr[k][r]) begin
-          rec_q[q_slot[k]].qh[k][r].re <= q[k].re;
-          rec_q[q_slot[k]].qh[k][r].im <= -q[k].im;
-        end
-      end
+      early_q[group_index(gain_slot, EARLY_DEPTH)].gain     <= gain;
+      early_q[group_index(gain_slot, EARLY_DEPTH)].inv_nvar <= inv_nvar;
     end
   end
 
+  assign early = early_q[group_index(out_slot, EARLY_DEPTH)];
+
+  dh_roff_t [N_OFF-1:0] rec_roff;
+  logic [N_ANT-1:0][RD_W-1:0] rec_rdiag;
+  logic [N_ANT-1:0][INVR_W-1:0] rec_invr;
+  dh_q_t [N_ANT-1:0][N_ANT-1:0] rec_qh;
+
+  for (genvar k = 0; k < N_ANT; k++) begin : g_layer
+    localparam int unsigned DIAG_FIRST = PIVOT_OFF + k * PERIOD + RD_W / 2;
+    localparam int unsigned ROW_FIRST = PIVOT_OFF + k * PERIOD + STEP_OUT;
+    localparam int unsigned DIAG_DEPTH = group_depth(DIAG_FIRST);
+    localparam int unsigned ROW_DEPTH = group_depth(ROW_FIRST);
+
+    // Diagonal and its reciprocal
+    logic [  RD_W-1:0] rdiag_q[DIAG_DEPTH];
+    logic [INVR_W-1:0] invr_q [DIAG_DEPTH];
+
+    always_ff @(posedge clk_i) begin
+      if (rdiag_wr[k]) begin
+        rdiag_q[group_index(rdiag_slot[k], DIAG_DEPTH)] <= rdiag[k];
+      end
+      if (invr_wr[k]) begin
+        invr_q[group_index(invr_slot[k], DIAG_DEPTH)] <= invr[k];
+      end
+    end
+
+    assign rec_rdiag[k] = rdiag_q[group_index(out_slot, DIAG_DEPTH)];
+    assign rec_invr[k]  = invr_q[group_index(out_slot, DIAG_DEPTH)];
+
+    // Column of Q^H
+    dh_q_t [N_ANT-1:0] qh_q[ROW_DEPTH];
+
+    always_ff @(posedge clk_i) begin
+      for (int unsigned r = 0; r < N_ANT; r++) begin
+        if (q_wr[k][r]) begin
+          qh_q[group_index(q_slot[k], ROW_DEPTH)][r].re <= q[k].re;
+          qh_q[group_index(q_slot[k], ROW_DEPTH)][r].im <= -q[k].im;
+        end
+      end
+    end
+
+    assign rec_qh[k] = qh_q[group_index(out_slot, ROW_DEPTH)];
+
+    // Off-diagonal row r_off(k, j), j > k
+    if (k + 1 < N_ANT) begin : g_row
+      dh_roff_t [N_ANT-2-k:0] row_q[ROW_DEPTH];
+
+      always_ff @(posedge clk_i) begin
+        for (int unsigned j = k + 1; j < N_ANT; j++) begin
+          if (roff_wr[k][j]) begin
+            row_q[group_index(roff_slot[k], ROW_DEPTH)][j-k-1] <= roff[k];
+          end
+        end
+      end
+
+      for (genvar j = k + 1; j < N_ANT; j++) begin : g_entry
+        assign rec_roff[tri_index(k, j)] = row_q[group_index(out_slot, ROW_DEPTH)][j-k-1];
+      end
+    end
+
+    // No tone of this group is overwritten before the record leaves
+    `DH_ASSERT(DiagDepth, $countones(tok_valid[LATENCY:DIAG_FIRST]) <= DIAG_DEPTH)
+    `DH_ASSERT(RowDepth, $countones(tok_valid[LATENCY:ROW_FIRST]) <= ROW_DEPTH)
+  end
+
+  always_comb begin
+    rec_o.perm     = early.perm;
+    rec_o.qh       = rec_qh;
+    rec_o.r_diag   = rec_rdiag;
+    rec_o.inv_r    = rec_invr;
+    rec_o.r_off    = rec_roff;
+    rec_o.gain     = early.gain;
+    rec_o.nvar     = early.nvar;
+    rec_o.inv_nvar = early.inv_nvar;
+  end
+
   assign rec_valid_o = tok_valid_q[LATENCY];
-  assign rec_tone_o  = tone_q[tok_slot_q[LATENCY]];
-  assign rec_o       = rec_q[tok_slot_q[LATENCY]];
+  assign rec_tone_o  = early.tone;
   assign busy_o      = |tok_valid_q[LATENCY-1:1];
+
+  `DH_ASSERT(EarlyDepth, $countones(tok_valid[LATENCY:0]) <= EARLY_DEPTH)
 
   // Tones come at most one per CHAN_II cycles
   `DH_ASSERT(ToneSpacing, tone_valid_i |-> (tok_valid_q[CHAN_II-1:1] == '0))
