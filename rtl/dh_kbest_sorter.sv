@@ -40,7 +40,7 @@ module dh_kbest_sorter
   localparam int unsigned Latency = ROOT ? 4 : 6;
 
   // Smaller {metric, index} first, invalid last
-  function automatic logic key_less(input dh_key_t x, input dh_key_t y);
+  function automatic logic output_before(input dh_key_t x, input dh_key_t y);
     return {~x.valid, x.metric, x.index} < {~y.valid, y.metric, y.index};
   endfunction
 
@@ -264,7 +264,7 @@ module dh_kbest_sorter
     logic ok;
     ok = 1'b1;
     for (int i = 0; i + 1 < K_MAX; i++) begin
-      if (list[i+1].valid && !(list[i].valid && key_less(list[i], list[i+1]))) ok = 1'b0;
+      if (list[i+1].valid && !(list[i].valid && output_before(list[i], list[i+1]))) ok = 1'b0;
     end
     return ok;
   endfunction

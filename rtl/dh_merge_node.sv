@@ -23,7 +23,7 @@ module dh_merge_node
   localparam int unsigned KeyWidth = $bits(dh_key_t);
 
   // Smaller {metric, index} first, invalid last
-  function automatic logic key_less(input dh_key_t x, input dh_key_t y);
+  function automatic logic merge_before(input dh_key_t x, input dh_key_t y);
     return {~x.valid, x.metric, x.index} < {~y.valid, y.metric, y.index};
   endfunction
 
@@ -31,7 +31,7 @@ module dh_merge_node
     logic ok;
     ok = 1'b1;
     for (int i = 0; i + 1 < IN_LEN; i++) begin
-      if (key_less(list[i+1], list[i])) ok = 1'b0;
+      if (merge_before(list[i+1], list[i])) ok = 1'b0;
     end
     return ok;
   endfunction
@@ -40,7 +40,7 @@ module dh_merge_node
     logic ok;
     ok = 1'b1;
     for (int i = 0; i + 1 < OUT_LEN; i++) begin
-      if (key_less(list[i+1], list[i])) ok = 1'b0;
+      if (merge_before(list[i+1], list[i])) ok = 1'b0;
     end
     return ok;
   endfunction
@@ -53,7 +53,7 @@ module dh_merge_node
     for (int i = 0; i < IN_LEN; i++) begin
       for (int j = 0; j < IN_LEN; j++) begin
         if (i + j < OUT_LEN) begin
-          a_first[i][j] = key_less(a_i[i], b_i[j]);
+          a_first[i][j] = merge_before(a_i[i], b_i[j]);
         end
       end
     end

@@ -29,7 +29,7 @@ module dh_sort_subgroup
   localparam dh_key_t InvalidKey = '{valid: 1'b0, metric: '1, index: '1};
 
   // Smaller {metric, index} first, invalid last
-  function automatic logic key_less(input dh_key_t x, input dh_key_t y);
+  function automatic logic insert_before(input dh_key_t x, input dh_key_t y);
     return {~x.valid, x.metric, x.index} < {~y.valid, y.metric, y.index};
   endfunction
 
@@ -37,8 +37,8 @@ module dh_sort_subgroup
     logic ok;
     ok = 1'b1;
     for (int i = 0; i + 1 < LEN; i++) begin
-      if (key_less(list[i+1], list[i])) ok = 1'b0;
-      if (list[i+1].valid && !key_less(list[i], list[i+1])) ok = 1'b0;
+      if (insert_before(list[i+1], list[i])) ok = 1'b0;
+      if (list[i+1].valid && !insert_before(list[i], list[i+1])) ok = 1'b0;
     end
     return ok;
   endfunction
@@ -61,10 +61,10 @@ module dh_sort_subgroup
 
   always_comb begin
     for (int i = 0; i < LEN; i++) begin
-      a_before[i] = key_less(in_keys_i[0], base[i]);
-      b_before[i] = key_less(in_keys_i[1], base[i]);
+      a_before[i] = insert_before(in_keys_i[0], base[i]);
+      b_before[i] = insert_before(in_keys_i[1], base[i]);
     end
-    b_before_a = key_less(in_keys_i[1], in_keys_i[0]);
+    b_before_a = insert_before(in_keys_i[1], in_keys_i[0]);
   end
 
   // Slot select
