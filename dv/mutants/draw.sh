@@ -217,8 +217,10 @@ for class in control data; do
   cat "$work/$class.tsv" >> "$work/rows.tsv"
 done
 
+header=1
+[ ! -e "$output" ] || header=0
 {
-  [ -e "$output" ] || printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n'
+  [ "$header" = 0 ] || printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n'
   id=$next_id
   while IFS=$'\t' read -r file line class _ old new; do
     IFS=$'\t' read -r unit test < <(test_of "$file")
