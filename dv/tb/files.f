@@ -9,6 +9,7 @@ dv/tb/dh_tb_apb_if.sv
 dv/tb/dh_tb_pkg.sv
 dv/tb/dh_tb_scoreboard_pkg.sv
 dv/tb/dh_tb_env_pkg.sv
+dv/tb/dh_tb_register_test_pkg.sv
 dv/tb/dh_tb_test_pkg.sv
 dv/tb/dh_tb_protocol_checker.sv
 dv/tb/tb_dh_mimo_top.sv
