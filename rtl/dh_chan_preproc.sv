@@ -52,6 +52,14 @@ module dh_chan_preproc
     return int'(slot) & (depth - 1);
   endfunction
 
+  // Negation of Q's imaginary part, with -(-2^15) saturated to 2^15 - 1
+  function automatic logic signed [Q_W-1:0] negate_saturated(input logic signed [Q_W-1:0] value);
+    if (value == {1'b1, {(Q_W - 1) {1'b0}}}) begin
+      return {1'b0, {(Q_W - 1) {1'b1}}};
+    end
+    return -value;
+  endfunction
+
   // Internal widths of S (Gram and Schur complements) and T (scaled columns)
   localparam int unsigned S_W = 41 + $clog2(N_ANT);
   localparam int unsigned T_W = 36 + $clog2(N_ANT);
@@ -279,14 +287,14 @@ module dh_chan_preproc
     assign rec_rdiag[k] = rdiag_q[group_index(out_slot, DIAG_DEPTH)];
     assign rec_invr[k]  = invr_q[group_index(out_slot, DIAG_DEPTH)];
 
-    // Column of Q^H
+    // Column of Q^H, conjugated as it is stored
     dh_q_t [N_ANT-1:0] qh_q[ROW_DEPTH];
 
     always_ff @(posedge clk_i) begin
       for (int unsigned r = 0; r < N_ANT; r++) begin
         if (q_wr[k][r]) begin
           qh_q[group_index(q_slot[k], ROW_DEPTH)][r].re <= q[k].re;
-          qh_q[group_index(q_slot[k], ROW_DEPTH)][r].im <= -q[k].im;
+          qh_q[group_index(q_slot[k], ROW_DEPTH)][r].im <= negate_saturated(q[k].im);
         end
       end
     end

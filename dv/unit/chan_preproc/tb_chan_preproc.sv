@@ -275,8 +275,43 @@ module tb_chan_preproc;
     end
   endtask
 
+  // Two nearly equal columns where rounding leaves the pivot just above the floor, so q of the
+  // last layer saturates at -2^15 in its imaginary part and Q^H must saturate the negation
+  task automatic send_saturated_conjugate();
+    int values[4][8] = '{
+        '{-14921, 16669, 15524, -16991, -15507, -25677, -3841, -25038},
+        '{11840, -23952, 24936, -4817, -13181, 7446, -22438, 12308},
+        '{14188, -22845, 8654, 4043, 18347, -19535, 13202, -10141},
+        '{14350, -23009, 8654, 4043, 18347, -19535, 13202, -10141}
+    };
+    matrix_t h;
+    logic [REC_W-1:0] model;
+    dh_chan_rec_t expected;
+    logic found;
+    h = '0;
+    for (int c = 0; c < N_ANT && c < 4; c++) begin
+      for (int r = 0; r < N_ANT && r < 4; r++) begin
+        h[c][r].re = IQ_W'(values[c][2*r]);
+        h[c][r].im = IQ_W'(values[c][2*r+1]);
+      end
+    end
+    dh_dpi_preproc(h, 0, model);
+    expected = model;
+    found = 1'b0;
+    for (int i = 0; i < N_ANT; i++) begin
+      for (int r = 0; r < N_ANT; r++) begin
+        found |= (expected.qh[i][r].im == 16'sh7FFF);
+      end
+    end
+    check(found, "the saturated conjugate case does not saturate in the model");
+    send(h, '0, CHAN_II);
+  endtask
+
   task automatic run_corner();
     matrix_t h;
+    if (N_ANT == 4) begin
+      send_saturated_conjugate();
+    end
     for (int n = 0; n < 40; n++) begin
       for (int kind = 0; kind < 9; kind++) begin
         h = random_matrix($urandom_range(6, 16));
@@ -377,12 +412,14 @@ module tb_chan_preproc;
     $display("preproc: latency %0d cycles, one tone every %0d cycles, %0d records", latency_seen,
              CHAN_II, records);
     if (ratio_tones > 0) begin
-      $display("preproc: R^H R largest deviation %e of the largest element over %0d tones (limit %e)",
-               worst_ratio, ratio_tones, ACCURACY_LIMIT);
+      $display(
+          "preproc: R^H R largest deviation %e of the largest element over %0d tones (limit %e)",
+          worst_ratio, ratio_tones, ACCURACY_LIMIT);
     end
     if (weak_tones > 0) begin
-      $display("preproc: R^H R largest deviation %e over %0d weak tones (largest element below 1.0)",
-               worst_weak, weak_tones);
+      $display(
+          "preproc: R^H R largest deviation %e over %0d weak tones (largest element below 1.0)",
+          worst_weak, weak_tones);
     end
     if ((errors == 0) && (checks > 0)) begin
       $display("TEST PASSED (%0d checks)", checks);
