@@ -78,6 +78,7 @@ module dh_chan_store
           loading_q <= 1'b1;
         end
         if (set_end_i) begin
+          loading_q <= 1'b0;
           pending_q <= 1'b1;
         end
       end
@@ -197,7 +198,7 @@ module dh_chan_store
   // Protocol checks
   `DH_ASSERT(CommitWhenEmpty, flip |-> !busy_i)
   `DH_ASSERT(CommitPulse, commit_q |=> !commit_q)
-  `DH_ASSERT(WriteWhileLoading, rec_valid_i |-> loading_q)
+  `DH_ASSERT(WriteWhileLoading, rec_valid_i |-> (loading_q || pending_q))
   `DH_ASSERT(WrittenAfterWrite, rec_valid_i |=> written_q[$past(load_bank)][$past(rec_tone_i)])
   `DH_ASSERT(EndAfterStart, set_end_i |-> (loading_q || set_start_i))
   `DH_ASSERT(StartWhenAllowed, set_start_i |-> $past(start_allowed_o))

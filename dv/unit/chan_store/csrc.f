@@ -1,0 +1,2 @@
+dv/cmodel/dh_model.c
+dv/cmodel/dh_dpi.c
