@@ -191,7 +191,7 @@ The ordering point is the commit of a set, signalled by ``chan_commit_o``:
    accepted before that cycle uses the previous set. Every output beat carries the bank it used in
    ``m_llr_tuser_o[28]``, which is the active bank at acceptance (bank 1 after reset, so the first set
    loads into bank 0).
-4. ``s_chan_tready_o`` is low from the TLAST beat until the commit, and after the commit for as long as any
+4. ``s_chan_tready_o`` is low from the TLAST beat through the commit cycle, and after the commit for as long as any
    accepted vector tagged with the bank that the next set would overwrite has not yet read the store (at
    most 8 cycles).
 5. ``s_chan_tready_o`` paces the input to one tone every ``CHAN_II`` cycles: after the column-0 beat of a tone
@@ -275,7 +275,8 @@ Registers
 
 The APB4 completer has no wait states (``pready_o`` is high in every access phase outside reset). Addresses
 are byte addresses of 32-bit registers. ``pstrb_i`` and ``pprot_i`` are ignored, so every write writes the
-whole register. A write to an unmapped or read-only address, and a write of an illegal value, completes with
+whole register, and bits outside a register's fields are ignored. Addresses are decoded in full, so an
+unaligned address is unmapped. A write to an unmapped or read-only address, and a write of an illegal value, completes with
 ``pslverr_o`` high and changes nothing. A read of an unmapped address returns zero with ``pslverr_o`` high.
 
 .. list-table::

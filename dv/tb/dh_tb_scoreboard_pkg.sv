@@ -15,8 +15,8 @@ package dh_tb_scoreboard_pkg;
     logic                  set_valid;
   } dh_tb_inflight_t;
 
-  // Cycles from a TLAST beat to its commit: 160 to the last write plus the commit cycle
-  parameter int unsigned COMMIT_BOUND = 161;
+  // Cycles from a TLAST beat to its commit: 160 (320 for 8x8) to the last write plus the commit cycle
+  parameter int unsigned COMMIT_BOUND = ((dh_pkg::N_ANT > 4) ? 320 : 160) + 1;
   // Consecutive cycles with TREADY high and nothing delivered before the watchdog fires
   parameter int unsigned PROGRESS_BOUND = 2000;
   parameter int unsigned ERROR_PRINT_LIMIT = 30;
