@@ -47,7 +47,8 @@ out=build/mutants
 mkdir -p "$out"
 
 # Rows to run
-selected=$out/selected.tsv
+selected=$(mktemp)
+trap 'rm -f "$selected"' EXIT
 awk -F'\t' -v ids="${ids[*]:-}" -v units_file="$units_file" '
   BEGIN {
     n = split(ids, list, " ")
