@@ -358,6 +358,9 @@ module tb_out_fifo;
     alloc_pct = 60;
     llr_min   = 4;
     llr_max   = 60;
+    // Power-on reset must be an edge, or a random start state survives to the first clock
+    raw_rst_n = 1'b1;
+    #1;
     apply_reset();
     case (test_name)
       "latency": test_latency();
