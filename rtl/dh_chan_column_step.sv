@@ -467,7 +467,7 @@ module dh_chan_column_step
     assign next_t_im_o = b_result_im;
 
     // The next pivot is real
-    `DH_ASSERT(PivotReal, tok(PERIOD) |-> (a_result_im == '0))
+    `DH_ASSERT(PivotReal, tok_valid_i[BASE+PERIOD] |-> (a_result_im == '0))
   end else begin : g_last
     assign d_o           = '0;
     assign next_s_en_o   = '0;
@@ -480,8 +480,10 @@ module dh_chan_column_step
     assign next_t_im_o   = '0;
   end
 
-  // A non-floored pivot always fits the square root's radicand
-  `DH_ASSERT(RadicandFits, (tok(0) && !floored) |-> (d_i < $signed(S_W'(1) << RADICAND_W)))
-  `DH_ASSERT(DiagonalAtFloor, tok(OFF_DIV) |-> (root >= RD_W'(128)))
+  // The assertions index the token directly. Through tok(), the simulator reads the token's
+  // current value instead of the sampled one, which checks the root one cycle early.
+  `DH_ASSERT(RadicandFits, (tok_valid_i[BASE] && !floored) |-> (d_i < $signed
+                           (S_W'(1) << RADICAND_W)))
+  `DH_ASSERT(DiagonalAtFloor, tok_valid_i[BASE+OFF_DIV] |-> (root >= RD_W'(128)))
 
 endmodule

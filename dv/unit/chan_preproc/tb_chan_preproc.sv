@@ -356,6 +356,37 @@ module tb_chan_preproc;
     end
   endtask
 
+  // Tones whose pivots hit the floor, back to back: a zero column, all-zero H, each with and
+  // without noise. The four-state simulator runs this case as well as Verilator.
+  task automatic run_floor();
+    matrix_t h;
+    logic [NVAR_W-1:0] nvar;
+    logic [REC_W-1:0] model;
+    dh_chan_rec_t expected;
+    int floored_layers;
+    floored_layers = 0;
+    for (int n = 0; n < 8; n++) begin
+      for (int c = 0; c < N_ANT; c++) begin
+        for (int kind = 0; kind < 4; kind++) begin
+          h = random_matrix(16);
+          if (kind < 2) begin
+            h[c] = '0;
+          end else begin
+            h = '0;
+          end
+          nvar = (kind % 2 == 0) ? '0 : NVAR_W'($urandom_range(1, 16));
+          dh_dpi_preproc(h, int'(nvar), model);
+          expected = model;
+          for (int i = 0; i < N_ANT; i++) begin
+            floored_layers += int'(expected.r_diag[i] == RD_W'(128));
+          end
+          send(h, nvar, CHAN_II);
+        end
+      end
+    end
+    check(floored_layers > 0, "no floored pivot in the floor case");
+  endtask
+
   task automatic drain();
     int wait_cycles;
     wait_cycles = 0;
@@ -405,6 +436,7 @@ module tb_chan_preproc;
       "random": run_random(400, 1'b0);
       "backtoback": run_random(400, 1'b1);
       "corner": run_corner();
+      "floor": run_floor();
       "reset": run_reset();
       default: fail({"unknown test ", test_name});
     endcase
