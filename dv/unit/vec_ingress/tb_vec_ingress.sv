@@ -430,6 +430,12 @@ module tb_vec_ingress;
     apb_pct    = 10;
     return_pct = 0;
     void'($urandom(seed));
+    // Power-on reset: a random start state only clears on the first clocks, so checks start after them
+    raw_rst_n = 1'b1;
+    #1;
+    raw_rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    #1;
     apply_reset();
     case (test_name)
       "sustained": test_sustained();
