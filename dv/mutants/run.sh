@@ -127,8 +127,16 @@ run_one() {
 
   current=$(sed -n "${line}p" "$copy/$file")
   if [ "$(echo "$current" | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')" != "$old" ]; then
-    echo "line-gone" > "$copy/result"
-    return
+    # The line may have moved with later edits: follow its text when it occurs exactly once
+    local matches
+    matches=$(awk -v text="$old" '{ t = $0; sub(/^[ \t]+/, "", t); sub(/[ \t]+$/, "", t); if (t == text) print NR }' \
+      "$copy/$file")
+    if [ "$(echo "$matches" | grep -c .)" != 1 ]; then
+      echo "line-gone" > "$copy/result"
+      return
+    fi
+    line=$matches
+    current=$(sed -n "${line}p" "$copy/$file")
   fi
   indent=$(echo "$current" | sed 's/[^[:space:]].*//')
   awk -v target="$line" -v text="$indent$new" 'NR == target { print text; next } { print }' \
