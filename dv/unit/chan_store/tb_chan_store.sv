@@ -277,6 +277,8 @@ module tb_chan_store;
     beat_taken <= 1'b0;
     reset_held <= !rst_n;
     if (!rst_n) begin
+      // The requester is in reset as well, so no lookup is held into the first cycle after it
+      req_valid <= 1'b0;
       if (reset_held) begin
         check(!s_chan_tready && !commit && !rsp_valid && !tone_valid,
               "outputs active during reset");
