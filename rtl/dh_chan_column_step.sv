@@ -65,7 +65,8 @@ module dh_chan_column_step
   localparam int unsigned OFF_DIV = RADICAND_W / 4;
   localparam int unsigned OFF_INV = OFF_DIV + INVR_W / 2;
   localparam int unsigned OFF_OUT = OFF_INV + 4;
-  localparam int unsigned PERIOD = OFF_OUT + 3;
+  localparam int unsigned LANE_DELAY = 4;
+  localparam int unsigned PERIOD = OFF_OUT + LANE_DELAY;
   localparam int unsigned N_TRAIL = N_ANT - 1 - ROW;
   localparam int unsigned N_SCALE = N_TRAIL + N_ANT;
   localparam int unsigned N_LANE_A = N_TRAIL * (N_TRAIL + 1) / 2;
@@ -371,6 +372,23 @@ module dh_chan_column_step
       end
     end
 
+    // Operands are registered before the lane's multipliers
+    logic signed [ S_W-1:0] a_acc_re_q;
+    logic signed [ S_W-1:0] a_acc_im_q;
+    logic signed [RO_W-1:0] a_u_re_q;
+    logic signed [RO_W-1:0] a_u_im_q;
+    logic signed [RO_W-1:0] a_v_re_q;
+    logic signed [RO_W-1:0] a_v_im_q;
+
+    always_ff @(posedge clk_i) begin
+      a_acc_re_q <= a_acc_re;
+      a_acc_im_q <= a_acc_im;
+      a_u_re_q   <= a_u_re;
+      a_u_im_q   <= a_u_im;
+      a_v_re_q   <= a_v_re;
+      a_v_im_q   <= a_v_im;
+    end
+
     dh_chan_update #(
         .ACC_W(S_W),
         .U_W  (RO_W),
@@ -379,12 +397,12 @@ module dh_chan_column_step
     ) u_lane_a (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .acc_re_i   (a_acc_re),
-        .acc_im_i   (a_acc_im),
-        .u_re_i     (a_u_re),
-        .u_im_i     (a_u_im),
-        .v_re_i     (a_v_re),
-        .v_im_i     (a_v_im),
+        .acc_re_i   (a_acc_re_q),
+        .acc_im_i   (a_acc_im_q),
+        .u_re_i     (a_u_re_q),
+        .u_im_i     (a_u_im_q),
+        .v_re_i     (a_v_re_q),
+        .v_im_i     (a_v_im_q),
         .result_re_o(a_result_re),
         .result_im_o(a_result_im)
     );
@@ -420,6 +438,22 @@ module dh_chan_column_step
       end
     end
 
+    logic signed [ T_W-1:0] b_acc_re_q;
+    logic signed [ T_W-1:0] b_acc_im_q;
+    logic signed [RO_W-1:0] b_u_re_q;
+    logic signed [RO_W-1:0] b_u_im_q;
+    logic signed [ Q_W-1:0] b_v_re_q;
+    logic signed [ Q_W-1:0] b_v_im_q;
+
+    always_ff @(posedge clk_i) begin
+      b_acc_re_q <= b_acc_re;
+      b_acc_im_q <= b_acc_im;
+      b_u_re_q   <= b_u_re;
+      b_u_im_q   <= b_u_im;
+      b_v_re_q   <= b_v_re;
+      b_v_im_q   <= b_v_im;
+    end
+
     dh_chan_update #(
         .ACC_W(T_W),
         .U_W  (RO_W),
@@ -428,12 +462,12 @@ module dh_chan_column_step
     ) u_lane_b (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .acc_re_i   (b_acc_re),
-        .acc_im_i   (b_acc_im),
-        .u_re_i     (b_u_re),
-        .u_im_i     (b_u_im),
-        .v_re_i     (b_v_re),
-        .v_im_i     (b_v_im),
+        .acc_re_i   (b_acc_re_q),
+        .acc_im_i   (b_acc_im_q),
+        .u_re_i     (b_u_re_q),
+        .u_im_i     (b_u_im_q),
+        .v_re_i     (b_v_re_q),
+        .v_im_i     (b_v_im_q),
         .result_re_o(b_result_re),
         .result_im_o(b_result_im)
     );
@@ -443,18 +477,18 @@ module dh_chan_column_step
       next_s_en_o   = '0;
       next_s_bank_o = 1'b0;
       for (int unsigned i = 1; i < N_LANE_A; i++) begin
-        if (tok(OFF_OUT + i + 3)) begin
+        if (tok(OFF_OUT + i + LANE_DELAY)) begin
           next_s_en_o[upper_index(lane_a_row(i), lane_a_col(i))] = 1'b1;
-          next_s_bank_o = parity(OFF_OUT + i + 3);
+          next_s_bank_o = parity(OFF_OUT + i + LANE_DELAY);
         end
       end
       next_t_en_o   = '0;
       next_t_bank_o = 1'b0;
       for (int unsigned j = ROW + 1; j < N_ANT; j++) begin
         for (int unsigned r = 0; r < N_ANT; r++) begin
-          if (tok(OFF_OUT + N_TRAIL + (j - ROW - 1) * N_ANT + r + 3)) begin
+          if (tok(OFF_OUT + N_TRAIL + (j - ROW - 1) * N_ANT + r + LANE_DELAY)) begin
             next_t_en_o[j*N_ANT+r] = 1'b1;
-            next_t_bank_o = parity(OFF_OUT + N_TRAIL + (j - ROW - 1) * N_ANT + r + 3);
+            next_t_bank_o = parity(OFF_OUT + N_TRAIL + (j - ROW - 1) * N_ANT + r + LANE_DELAY);
           end
         end
       end

@@ -17,7 +17,7 @@ module dh_chan_gram
     parameter  int unsigned T_W         = 38,
     parameter  int unsigned S_COPY      = 8,
     parameter  int unsigned T_COPY      = 16,
-    parameter  int unsigned PIVOT_OFF   = 6,
+    parameter  int unsigned PIVOT_OFF   = 7,
     localparam int unsigned N_TRI       = N_ANT * (N_ANT + 1) / 2
 ) (
     input  logic                                           clk_i,
@@ -63,7 +63,9 @@ module dh_chan_gram
   localparam int unsigned ENERGY_W = 32 + $clog2(N_ANT);
   localparam int unsigned DIVIDEND_W = ENERGY_W + 12;
   localparam int unsigned GAIN_Q_W = 24;
-  localparam int unsigned MAX_OFF = 3 + LEVELS;
+  // Operands are registered at 1 + group, products one cycle later, lane sums three after that
+  localparam int unsigned SUM_OFF = 5;
+  localparam int unsigned MAX_OFF = SUM_OFF - 1 + LEVELS;
   localparam int unsigned START_OFF = MAX_OFF + 1;
   localparam int unsigned GAIN_START = (START_OFF > PIVOT_OFF + 1) ? START_OFF : PIVOT_OFF + 1;
   localparam int unsigned GAIN_OFF = GAIN_START + GAIN_Q_W / 2;
@@ -174,6 +176,19 @@ module dh_chan_gram
     end
   end
 
+  // Operand registers
+  logic signed [IQ_W-1:0] mul_a_q    [N_LANE][N_PROD];
+  logic signed [IQ_W-1:0] mul_b_q    [N_LANE][N_PROD];
+  logic                   mul_minus_q[N_LANE][N_PROD];
+  logic                   mul_diag_q;
+
+  always_ff @(posedge clk_i) begin
+    mul_a_q     <= mul_a;
+    mul_b_q     <= mul_b;
+    mul_minus_q <= mul_minus;
+    mul_diag_q  <= diag_group;
+  end
+
   // Products
   logic signed [PROD_W-1:0] prod_q [N_LANE][N_PROD];
   logic                     minus_q[N_LANE][N_PROD];
@@ -182,11 +197,11 @@ module dh_chan_gram
   always_ff @(posedge clk_i) begin
     for (int unsigned lane = 0; lane < N_LANE; lane++) begin
       for (int unsigned p = 0; p < N_PROD; p++) begin
-        prod_q[lane][p]  <= PROD_W'(mul_a[lane][p] * mul_b[lane][p]);
-        minus_q[lane][p] <= mul_minus[lane][p];
+        prod_q[lane][p]  <= PROD_W'(mul_a_q[lane][p] * mul_b_q[lane][p]);
+        minus_q[lane][p] <= mul_minus_q[lane][p];
       end
     end
-    diag_q <= diag_group;
+    diag_q <= mul_diag_q;
   end
 
   // Lane sums in two chunks; the diagonal lanes add nvar 2^10
@@ -247,19 +262,21 @@ module dh_chan_gram
     end
   end
 
-  // Gram entries as they complete
-  logic signed [G_W-1:0] diag_hold_q[ N_ANT];
-  logic signed [G_W-1:0] pair_re_q  [N_PAIR];
-  logic signed [G_W-1:0] pair_im_q  [N_PAIR];
+  // Gram entries as they complete, and the column energies without the noise term
+  logic signed [     G_W-1:0] diag_hold_q[ N_ANT];
+  logic        [ENERGY_W-1:0] energy_q   [ N_ANT];
+  logic signed [     G_W-1:0] pair_re_q  [N_PAIR];
+  logic signed [     G_W-1:0] pair_im_q  [N_PAIR];
 
   always_ff @(posedge clk_i) begin
-    if (tok_valid_i[4]) begin
+    if (tok_valid_i[SUM_OFF]) begin
       for (int unsigned c = 0; c < N_ANT; c++) begin
         diag_hold_q[c] <= sum_q[c];
+        energy_q[c]    <= ENERGY_W'(sum_q[c] - G_W'({nvar_q, 10'b0}));
       end
     end
     for (int unsigned g = 1; g < N_GROUP; g++) begin
-      if (tok_valid_i[4+g]) begin
+      if (tok_valid_i[SUM_OFF+g]) begin
         for (int unsigned e = 0; e < PAIRS_PER_GROUP; e++) begin
           pair_re_q[(g-1)*PAIRS_PER_GROUP+e] <= sum_q[2*e];
           pair_im_q[(g-1)*PAIRS_PER_GROUP+e] <= sum_q[2*e+1];
@@ -367,7 +384,7 @@ module dh_chan_gram
   always_ff @(posedge clk_i) begin
     if (tok_valid_i[PIVOT_OFF]) begin
       for (int unsigned i = 0; i < N_ANT; i++) begin
-        dividend_q[i] <= {ENERGY_W'(diag_hold_q[perm_q[i]] - G_W'({nvar_q, 10'b0})), 12'b0};
+        dividend_q[i] <= {energy_q[perm_q[i]], 12'b0};
       end
     end
   end

@@ -23,12 +23,12 @@ module dh_chan_preproc
 );
 
   // Schedule
-  localparam int unsigned PIVOT_OFF = 6;
+  localparam int unsigned PIVOT_OFF = 7;
   localparam int unsigned STEP_OUT = 2 * RD_W / 4 + INVR_W / 2 + 4;
-  localparam int unsigned PERIOD = STEP_OUT + 3;
+  localparam int unsigned PERIOD = STEP_OUT + 4;
   localparam int unsigned LATENCY = PIVOT_OFF + (N_ANT - 1) * PERIOD + STEP_OUT + N_ANT;
   localparam int unsigned TOK_N = LATENCY + 1;
-  localparam int unsigned S_COPY = N_ANT + 4;
+  localparam int unsigned S_COPY = N_ANT + 5;
   localparam int unsigned T_COPY = (CHAN_II < 23 + N_ANT) ? CHAN_II : 23 + N_ANT;
   localparam int unsigned SLOTS_NEEDED = (LATENCY + CHAN_II) / CHAN_II;
   localparam int unsigned TONE_SLOT_W = (SLOTS_NEEDED > 2) ? $clog2(SLOTS_NEEDED) : 1;
