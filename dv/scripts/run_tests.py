@@ -16,6 +16,9 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 DEFAULT_BUILD = "4x4"
+# The top level of the 8x8 build takes Verilator far beyond the CI budget to convert (over 15 minutes),
+# so its top-level tests run in the team simulator only; the 8x8 units still run in Verilator.
+VERILATOR_TOP_SKIP = {"8x8": "Verilator conversion of the 8x8 top level exceeds the CI budget"}
 INCLUDE_DIR = "rtl"
 FAIL_LINE = re.compile(r"%Error|Error:|\bERROR\b|assert\w*\W.*\bfail|\bfail\w*\W.*\bassert", re.IGNORECASE)
 PASS_LINE = re.compile(r"^TEST PASSED", re.MULTILINE)
@@ -228,7 +231,7 @@ class Runner:
                 "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
                 "--x-initial", "unique", "--x-assign", "unique",
                 "--top-module", bench.top, "-Mdir", work / "obj", "-o", "sim",
-                "-j", str(threads), "-CFLAGS", "-O2",
+                "-j", str(threads), "-CFLAGS", "-O2" if not bench.is_top else "-O1",
                 *self.define_words(defines), "-f", bench.files, *objects,
             ]
             status, timed_out = self.run(command, work / "build.log", self.args.compile_timeout)
@@ -319,7 +322,13 @@ class Runner:
                 if self.args.filter and not re.search(self.args.filter, f"{bench.name}/{name}"):
                     continue
                 for simulator in simulators_top if bench.is_top else ["verilator"]:
+                    if bench.is_top and simulator == "verilator" and build in VERILATOR_TOP_SKIP:
+                        label = f"{bench.name}/{name}@{build}"
+                        print(f"NOT RUN {label} [verilator] ({VERILATOR_TOP_SKIP[build]})", flush=True)
+                        continue
                     plan.setdefault((bench, build, simulator), []).append((name, plusargs))
+        # Top-level builds are the longest, so they start first and get every core
+        plan = dict(sorted(plan.items(), key=lambda item: not item[0][0].is_top))
 
         jobs = self.args.jobs
         threads = max(1, jobs // max(1, min(len(plan), jobs)))
@@ -330,7 +339,7 @@ class Runner:
                         raise RuntimeError(f"unknown build {build}")
                     if simulator == "verilator" and shutil.which("verilator") is None:
                         raise RuntimeError("verilator not found")
-                    info = self.compile(bench, build, simulator, threads)
+                    info = self.compile(bench, build, simulator, jobs if bench.is_top else threads)
                 except (OSError, RuntimeError, subprocess.SubprocessError) as error:
                     for name, _ in tests:
                         label = f"{bench.name}/{name}" + (f"@{build}" if build != DEFAULT_BUILD else "")
@@ -367,7 +376,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=300, help="wall-clock seconds per test")
-    parser.add_argument("--compile-timeout", type=int, default=900)
+    parser.add_argument("--compile-timeout", type=int, default=1800)
     parser.add_argument("--build-dir", default="build/sim")
     parser.add_argument("--unit-dir", default="dv/unit", help="folder of the unit testbenches")
     parser.add_argument("--top-dir", default="dv/tb", help="folder of the top-level testbench")
