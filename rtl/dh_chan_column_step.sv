@@ -26,7 +26,7 @@ module dh_chan_column_step
     input  logic        [      TOK_N-1:0][TONE_SLOT_W-1:0] tok_slot_i,
     // pivot at offset 0
     input  logic signed [        S_W-1:0]                  d_i,
-    // storage writes from the previous step or the Gram unit
+    // storage load from the Gram unit (first step), all entries at once
     input  logic        [      N_TRI-1:0]                  s_wr_en_i,
     input  logic                                           s_wr_bank_i,
     input  logic        [      N_TRI-1:0][        S_W-1:0] s_wr_re_i,
@@ -35,6 +35,15 @@ module dh_chan_column_step
     input  logic                                           t_wr_bank_i,
     input  logic        [N_ANT*N_ANT-1:0][        T_W-1:0] t_wr_re_i,
     input  logic        [N_ANT*N_ANT-1:0][        T_W-1:0] t_wr_im_i,
+    // storage writes from the previous step, one entry per cycle
+    input  logic        [      N_TRI-1:0]                  s_link_en_i,
+    input  logic                                           s_link_bank_i,
+    input  logic signed [        S_W-1:0]                  s_link_re_i,
+    input  logic signed [        S_W-1:0]                  s_link_im_i,
+    input  logic        [N_ANT*N_ANT-1:0]                  t_link_en_i,
+    input  logic                                           t_link_bank_i,
+    input  logic signed [        T_W-1:0]                  t_link_re_i,
+    input  logic signed [        T_W-1:0]                  t_link_im_i,
     // next pivot and writes into the next step's storage
     output logic signed [        S_W-1:0]                  d_o,
     output logic        [      N_TRI-1:0]                  next_s_en_o,
@@ -141,25 +150,129 @@ module dh_chan_column_step
     return bank_index(parity(offset));
   endfunction
 
-  // Storage of S and T for this step, banked by tone parity
+  // Which of COUNT consecutive items from offset FIRST has its token now, and its tone's parity.
+  // The lanes take their operands by this index, so each lane is one multiplexer.
+  localparam int unsigned ITEM_W = $clog2(N_ANT * N_ANT + 1);
+
+  typedef struct packed {
+    logic              valid;
+    logic              odd;
+    logic [ITEM_W-1:0] index;
+  } item_t;
+
+  function automatic item_t item_at(input int unsigned first, input int unsigned count);
+    item_t item;
+    item = '0;
+    for (int unsigned i = 0; i < count; i++) begin
+      if (tok(first + i)) begin
+        item.valid = 1'b1;
+        item.odd   = parity(first + i);
+        item.index = ITEM_W'(i);
+      end
+    end
+    return item;
+  endfunction
+
+  // Lane operand tables: lane A item i -> S entry and the slots of r[j] and r[l]; lane B item
+  // i -> slot of r[j] (j - ROW - 1) and row r
+  localparam int unsigned N_LANE_B = N_TRAIL * N_ANT;
+  localparam int unsigned A_ITEMS = (N_LANE_A > 0) ? N_LANE_A : 1;
+  localparam int unsigned B_ITEMS = (N_LANE_B > 0) ? N_LANE_B : 1;
+  localparam int unsigned ENTRY_W = $clog2(N_ANT * N_ANT);
+  localparam int unsigned R_INDEX_W = (R_SLOTS > 1) ? $clog2(R_SLOTS) : 1;
+  localparam int unsigned ROW_INDEX_W = $clog2(N_ANT);
+
+  typedef logic [A_ITEMS-1:0][ENTRY_W-1:0] entry_table_t;
+  typedef logic [A_ITEMS-1:0][R_INDEX_W-1:0] a_slot_table_t;
+  typedef logic [B_ITEMS-1:0][R_INDEX_W-1:0] b_slot_table_t;
+  typedef logic [B_ITEMS-1:0][ROW_INDEX_W-1:0] b_row_table_t;
+
+  function automatic entry_table_t lane_a_entries();
+    entry_table_t table_value;
+    table_value = '0;
+    for (int i = 0; i < int'(N_LANE_A); i++) begin
+      table_value[i] = ENTRY_W'(upper_index(lane_a_row(i), lane_a_col(i)));
+    end
+    return table_value;
+  endfunction
+
+  function automatic a_slot_table_t lane_a_slots(input logic column);
+    a_slot_table_t table_value;
+    table_value = '0;
+    for (int i = 0; i < int'(N_LANE_A); i++) begin
+      table_value[i] = column ? R_INDEX_W'(lane_a_col(i) - ROW - 1) :
+          R_INDEX_W'(lane_a_row(i) - ROW - 1);
+    end
+    return table_value;
+  endfunction
+
+  function automatic b_slot_table_t lane_b_slots();
+    b_slot_table_t table_value;
+    table_value = '0;
+    for (int i = 0; i < int'(N_LANE_B); i++) begin
+      table_value[i] = R_INDEX_W'(i / N_ANT);
+    end
+    return table_value;
+  endfunction
+
+  function automatic b_row_table_t lane_b_rows();
+    b_row_table_t table_value;
+    table_value = '0;
+    for (int i = 0; i < int'(N_LANE_B); i++) begin
+      table_value[i] = ROW_INDEX_W'(i % N_ANT);
+    end
+    return table_value;
+  endfunction
+
+  localparam entry_table_t A_ENTRY = lane_a_entries();
+  localparam a_slot_table_t A_U_SLOT = lane_a_slots(1'b0);
+  localparam a_slot_table_t A_V_SLOT = lane_a_slots(1'b1);
+  localparam b_slot_table_t B_SLOT = lane_b_slots();
+  localparam b_row_table_t B_ROW = lane_b_rows();
+
+  // Storage of S and T for this step, banked by tone parity. The next state of the whole array is
+  // formed first, so that a simulator updates it as one value rather than entry by entry.
   logic signed [S_W-1:0] s_re_q[BANKS][N_TRI];
   logic signed [S_W-1:0] s_im_q[BANKS][N_TRI];
   logic signed [T_W-1:0] t_re_q[BANKS][N_ANT*N_ANT];
   logic signed [T_W-1:0] t_im_q[BANKS][N_ANT*N_ANT];
+  logic signed [S_W-1:0] s_re_d[BANKS][N_TRI];
+  logic signed [S_W-1:0] s_im_d[BANKS][N_TRI];
+  logic signed [T_W-1:0] t_re_d[BANKS][N_ANT*N_ANT];
+  logic signed [T_W-1:0] t_im_d[BANKS][N_ANT*N_ANT];
 
-  always_ff @(posedge clk_i) begin
+  always_comb begin
+    s_re_d = s_re_q;
+    s_im_d = s_im_q;
     for (int unsigned e = 0; e < N_TRI; e++) begin
       if (s_wr_en_i[e]) begin
-        s_re_q[bank_index(s_wr_bank_i)][e] <= s_wr_re_i[e];
-        s_im_q[bank_index(s_wr_bank_i)][e] <= s_wr_im_i[e];
+        s_re_d[bank_index(s_wr_bank_i)][e] = s_wr_re_i[e];
+        s_im_d[bank_index(s_wr_bank_i)][e] = s_wr_im_i[e];
+      end
+      if (s_link_en_i[e]) begin
+        s_re_d[bank_index(s_link_bank_i)][e] = s_link_re_i;
+        s_im_d[bank_index(s_link_bank_i)][e] = s_link_im_i;
       end
     end
+    t_re_d = t_re_q;
+    t_im_d = t_im_q;
     for (int unsigned e = 0; e < N_ANT * N_ANT; e++) begin
       if (t_wr_en_i[e]) begin
-        t_re_q[bank_index(t_wr_bank_i)][e] <= t_wr_re_i[e];
-        t_im_q[bank_index(t_wr_bank_i)][e] <= t_wr_im_i[e];
+        t_re_d[bank_index(t_wr_bank_i)][e] = t_wr_re_i[e];
+        t_im_d[bank_index(t_wr_bank_i)][e] = t_wr_im_i[e];
+      end
+      if (t_link_en_i[e]) begin
+        t_re_d[bank_index(t_link_bank_i)][e] = t_link_re_i;
+        t_im_d[bank_index(t_link_bank_i)][e] = t_link_im_i;
       end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s_re_q <= s_re_d;
+    s_im_q <= s_im_d;
+    t_re_q <= t_re_d;
+    t_im_q <= t_im_d;
   end
 
   // Pivot floor and square root
@@ -344,31 +457,38 @@ module dh_chan_column_step
     end
 
     // Lane A: S[j][l] - conj(r[j]) r[l], next pivot first
-    logic signed [ S_W-1:0] a_acc_re;
-    logic signed [ S_W-1:0] a_acc_im;
+    item_t a_item;
+    item_t b_item;
+    logic [ENTRY_W-1:0] a_entry;
+    logic [ENTRY_W-1:0] b_entry;
+    logic [R_INDEX_W-1:0] b_slot;
+    logic [ROW_INDEX_W-1:0] b_row;
+
+    logic signed [S_W-1:0] a_acc_re;
+    logic signed [S_W-1:0] a_acc_im;
     logic signed [RO_W-1:0] a_u_re;
     logic signed [RO_W-1:0] a_u_im;
     logic signed [RO_W-1:0] a_v_re;
     logic signed [RO_W-1:0] a_v_im;
-    logic signed [ S_W-1:0] a_result_re;
-    logic signed [ S_W-1:0] a_result_im;
+    logic signed [S_W-1:0] a_result_re;
+    logic signed [S_W-1:0] a_result_im;
 
     always_comb begin
+      a_item   = item_at(OFF_OUT, N_LANE_A);
+      a_entry  = A_ENTRY[a_item.index];
       a_acc_re = '0;
       a_acc_im = '0;
       a_u_re   = '0;
       a_u_im   = '0;
       a_v_re   = '0;
       a_v_im   = '0;
-      for (int unsigned i = 0; i < N_LANE_A; i++) begin
-        if (tok(OFF_OUT + i)) begin
-          a_acc_re = s_re_q[bank(OFF_OUT+i)][upper_index(lane_a_row(i), lane_a_col(i))];
-          a_acc_im = s_im_q[bank(OFF_OUT+i)][upper_index(lane_a_row(i), lane_a_col(i))];
-          a_u_re   = r_re[lane_a_row(i)-ROW-1];
-          a_u_im   = r_im[lane_a_row(i)-ROW-1];
-          a_v_re   = r_re[lane_a_col(i)-ROW-1];
-          a_v_im   = r_im[lane_a_col(i)-ROW-1];
-        end
+      if (a_item.valid) begin
+        a_acc_re = s_re_q[bank_index(a_item.odd)][a_entry];
+        a_acc_im = s_im_q[bank_index(a_item.odd)][a_entry];
+        a_u_re   = r_re[A_U_SLOT[a_item.index]];
+        a_u_im   = r_im[A_U_SLOT[a_item.index]];
+        a_v_re   = r_re[A_V_SLOT[a_item.index]];
+        a_v_im   = r_im[A_V_SLOT[a_item.index]];
       end
     end
 
@@ -418,23 +538,23 @@ module dh_chan_column_step
     logic signed [ T_W-1:0] b_result_im;
 
     always_comb begin
+      b_item   = item_at(OFF_OUT + N_TRAIL, N_LANE_B);
+      b_slot   = B_SLOT[b_item.index];
+      b_row    = B_ROW[b_item.index];
+      b_entry  = ENTRY_W'((ROW + 1) * N_ANT) + ENTRY_W'(b_item.index);
       b_acc_re = '0;
       b_acc_im = '0;
       b_u_re   = '0;
       b_u_im   = '0;
       b_v_re   = '0;
       b_v_im   = '0;
-      for (int unsigned j = ROW + 1; j < N_ANT; j++) begin
-        for (int unsigned r = 0; r < N_ANT; r++) begin
-          if (tok(OFF_OUT + N_TRAIL + (j - ROW - 1) * N_ANT + r)) begin
-            b_acc_re = t_re_q[bank(OFF_OUT+N_TRAIL+(j-ROW-1)*N_ANT+r)][j*N_ANT+r];
-            b_acc_im = t_im_q[bank(OFF_OUT+N_TRAIL+(j-ROW-1)*N_ANT+r)][j*N_ANT+r];
-            b_u_re   = r_re[j-ROW-1];
-            b_u_im   = r_im[j-ROW-1];
-            b_v_re   = q_re[r];
-            b_v_im   = q_im[r];
-          end
-        end
+      if (b_item.valid) begin
+        b_acc_re = t_re_q[bank_index(b_item.odd)][b_entry];
+        b_acc_im = t_im_q[bank_index(b_item.odd)][b_entry];
+        b_u_re   = r_re[b_slot];
+        b_u_im   = r_im[b_slot];
+        b_v_re   = q_re[b_row];
+        b_v_im   = q_im[b_row];
       end
     end
 
@@ -472,25 +592,24 @@ module dh_chan_column_step
         .result_im_o(b_result_im)
     );
 
-    // Writes into the next step's storage
+    // Writes into the next step's storage; item 0 of lane A is the next pivot, which goes by d_o
+    item_t a_done;
+    item_t b_done;
+
     always_comb begin
+      a_done        = item_at(OFF_OUT + LANE_DELAY, N_LANE_A);
+      b_done        = item_at(OFF_OUT + N_TRAIL + LANE_DELAY, N_LANE_B);
       next_s_en_o   = '0;
       next_s_bank_o = 1'b0;
-      for (int unsigned i = 1; i < N_LANE_A; i++) begin
-        if (tok(OFF_OUT + i + LANE_DELAY)) begin
-          next_s_en_o[upper_index(lane_a_row(i), lane_a_col(i))] = 1'b1;
-          next_s_bank_o = parity(OFF_OUT + i + LANE_DELAY);
-        end
+      if (a_done.valid && (a_done.index != '0)) begin
+        next_s_en_o[A_ENTRY[a_done.index]] = 1'b1;
+        next_s_bank_o = a_done.odd;
       end
       next_t_en_o   = '0;
       next_t_bank_o = 1'b0;
-      for (int unsigned j = ROW + 1; j < N_ANT; j++) begin
-        for (int unsigned r = 0; r < N_ANT; r++) begin
-          if (tok(OFF_OUT + N_TRAIL + (j - ROW - 1) * N_ANT + r + LANE_DELAY)) begin
-            next_t_en_o[j*N_ANT+r] = 1'b1;
-            next_t_bank_o = parity(OFF_OUT + N_TRAIL + (j - ROW - 1) * N_ANT + r + LANE_DELAY);
-          end
-        end
+      if (b_done.valid) begin
+        next_t_en_o[(ROW+1)*N_ANT+int'(b_done.index)] = 1'b1;
+        next_t_bank_o = b_done.odd;
       end
     end
 

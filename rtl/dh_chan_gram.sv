@@ -1,11 +1,12 @@
 // Column energies, sort, Gram matrix, layer gains and noise reciprocal of one tone
 //
-// One array of 2 N^2 multipliers is used for N cycles per tone: first the squares of every
-// element (the Gram diagonal, which is also the column energy plus the noise term), then N/2
-// off-diagonal entries per cycle. The diagonal is sorted as soon as it is summed, which gives the
-// permutation and the first pivot early. The permuted Gram matrix and the permuted columns of H
-// (times 2^14) are then written into the storage of the first column step, and the gains and
-// 1/nvar come from digit-recurrence dividers off the critical path.
+// N_LANE lanes of 2 N multipliers each work through the tone in groups, one group per cycle:
+// first the squares of every element, N_LANE columns at a time (the Gram diagonal, which is also
+// the column energy plus the noise term), then N_LANE/2 off-diagonal entries per cycle. The
+// diagonal is sorted as soon as it is summed, which gives the permutation and the first pivot
+// early. The permuted Gram matrix and the permuted columns of H (times 2^14) are then written
+// into the storage of the first column step, and the gains and 1/nvar come from digit-recurrence
+// dividers off the critical path.
 `include "dh_assert.svh"
 
 module dh_chan_gram
@@ -15,9 +16,8 @@ module dh_chan_gram
     parameter  int unsigned TONE_SLOT_W = 3,
     parameter  int unsigned S_W         = 43,
     parameter  int unsigned T_W         = 38,
-    parameter  int unsigned S_COPY      = 8,
     parameter  int unsigned T_COPY      = 16,
-    parameter  int unsigned PIVOT_OFF   = 7,
+    parameter  int unsigned N_LANE      = 4,
     localparam int unsigned N_TRI       = N_ANT * (N_ANT + 1) / 2
 ) (
     input  logic                                           clk_i,
@@ -26,7 +26,7 @@ module dh_chan_gram
     input  logic        [      TOK_N-1:0][TONE_SLOT_W-1:0] tok_slot_i,
     input  dh_iq_t      [      N_ANT-1:0][      N_ANT-1:0] tone_h_i,
     input  logic        [     NVAR_W-1:0]                  tone_nvar_i,
-    // first pivot at PIVOT_OFF
+    // first pivot at SUM_OFF + N_ANT / N_LANE + 1
     output logic signed [        S_W-1:0]                  d_o,
     // storage writes of the first column step
     output logic        [      N_TRI-1:0]                  s_wr_en_o,
@@ -47,26 +47,30 @@ module dh_chan_gram
     output logic        [     INVN_W-1:0]                  inv_nvar_o
 );
 
-  localparam int unsigned N_LANE = N_ANT;
   localparam int unsigned N_PROD = 2 * N_ANT;
-  localparam int unsigned N_GROUP = N_ANT;
   localparam int unsigned N_PAIR = N_ANT * (N_ANT - 1) / 2;
-  localparam int unsigned PAIRS_PER_GROUP = N_ANT / 2;
+  localparam int unsigned PAIRS_PER_GROUP = N_LANE / 2;
+  localparam int unsigned N_DIAG_GROUP = N_ANT / N_LANE;
+  localparam int unsigned N_GROUP = N_DIAG_GROUP + (N_PAIR + PAIRS_PER_GROUP - 1) / PAIRS_PER_GROUP;
+  localparam int unsigned GROUP_W = $clog2(N_GROUP + 1);
+  localparam int unsigned LAST_DIAG = (N_DIAG_GROUP - 1) * N_LANE;
   localparam int unsigned PROD_W = 2 * IQ_W;
   localparam int unsigned G_W = 33 + $clog2(N_ANT);
   localparam int unsigned LO_W = G_W / 2;
   localparam int unsigned HI_W = G_W - LO_W;
   localparam int unsigned CARRY_W = $clog2(N_PROD + 1) + 1;
   localparam int unsigned ELEM_W = 32;
-  localparam int unsigned N_ELEM = N_ANT * N_ANT;
+  localparam int unsigned N_ELEM = N_LANE * N_ANT;
   localparam int unsigned LEVELS = $clog2(N_ELEM);
   localparam int unsigned ENERGY_W = 32 + $clog2(N_ANT);
   localparam int unsigned DIVIDEND_W = ENERGY_W + 12;
   localparam int unsigned GAIN_Q_W = 24;
   // Operands are registered at 1 + group, products one cycle later, lane sums three after that
   localparam int unsigned SUM_OFF = 5;
+  localparam int unsigned PIVOT_OFF = SUM_OFF + N_DIAG_GROUP + 1;
+  localparam int unsigned S_COPY = SUM_OFF + N_GROUP;
   localparam int unsigned MAX_OFF = SUM_OFF - 1 + LEVELS;
-  localparam int unsigned START_OFF = MAX_OFF + 1;
+  localparam int unsigned START_OFF = MAX_OFF + N_DIAG_GROUP + 1;
   localparam int unsigned GAIN_START = (START_OFF > PIVOT_OFF + 1) ? START_OFF : PIVOT_OFF + 1;
   localparam int unsigned GAIN_OFF = GAIN_START + GAIN_Q_W / 2;
 
@@ -132,46 +136,88 @@ module dh_chan_gram
     end
   end
 
-  // Multiplier operands per group: lane c sums N_PROD products
+  // Columns and kind of every lane in every group
+  typedef logic [N_GROUP-1:0][N_LANE-1:0][ANT_W-1:0] column_table_t;
+  typedef logic [N_GROUP-1:0][N_LANE-1:0] flag_table_t;
+
+  function automatic column_table_t column_table(input logic second);
+    column_table_t table_value;
+    table_value = '0;
+    for (int unsigned g = 0; g < N_GROUP; g++) begin
+      for (int unsigned lane = 0; lane < N_LANE; lane++) begin
+        if (g < N_DIAG_GROUP) begin
+          table_value[g][lane] = ANT_W'(g * N_LANE + lane);
+        end else if ((g - N_DIAG_GROUP) * PAIRS_PER_GROUP + lane / 2 < N_PAIR) begin
+          table_value[g][lane] = second ?
+              ANT_W'(pair_col((g - N_DIAG_GROUP) * PAIRS_PER_GROUP + lane / 2)) :
+              ANT_W'(pair_row((g - N_DIAG_GROUP) * PAIRS_PER_GROUP + lane / 2));
+        end
+      end
+    end
+    return table_value;
+  endfunction
+
+  // Lanes that form an imaginary part, and lanes without a pair in the last group
+  function automatic flag_table_t flag_table(input logic imaginary);
+    flag_table_t table_value;
+    table_value = '0;
+    for (int unsigned g = N_DIAG_GROUP; g < N_GROUP; g++) begin
+      for (int unsigned lane = 0; lane < N_LANE; lane++) begin
+        if (imaginary) begin
+          table_value[g][lane] = (lane % 2 == 1);
+        end else begin
+          table_value[g][lane] = ((g - N_DIAG_GROUP) * PAIRS_PER_GROUP + lane / 2 >= N_PAIR);
+        end
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam column_table_t COLUMN_A = column_table(1'b0);
+  localparam column_table_t COLUMN_B = column_table(1'b1);
+  localparam flag_table_t IMAGINARY = flag_table(1'b1);
+  localparam flag_table_t IDLE_LANE = flag_table(1'b0);
+
+  // Group counter, at group g in the cycle of token 1 + g
+  logic [GROUP_W-1:0] group_q;
+  logic               group_active;
+
+  assign group_active = |tok_valid_i[N_GROUP:1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_q <= '0;
+    end else if (tok_valid_i[0]) begin
+      group_q <= '0;
+    end else if (group_active) begin
+      group_q <= group_q + 1'b1;
+    end
+  end
+
+  // Multiplier operands: lane sums a.re b.re + a.im b.im, or a.re b.im - a.im b.re
   logic signed [IQ_W-1:0] mul_a      [N_LANE][N_PROD];
   logic signed [IQ_W-1:0] mul_b      [N_LANE][N_PROD];
   logic                   mul_minus  [N_LANE][N_PROD];
   logic                   diag_group;
 
   always_comb begin
-    diag_group = tok_valid_i[1];
+    diag_group = group_active && (group_q < GROUP_W'(N_DIAG_GROUP));
     for (int unsigned lane = 0; lane < N_LANE; lane++) begin
-      for (int unsigned p = 0; p < N_PROD; p++) begin
-        mul_a[lane][p]     = '0;
-        mul_b[lane][p]     = '0;
-        mul_minus[lane][p] = 1'b0;
-      end
-    end
-    for (int unsigned g = 0; g < N_GROUP; g++) begin
-      if (tok_valid_i[1+g]) begin
-        for (int unsigned lane = 0; lane < N_LANE; lane++) begin
-          for (int unsigned r = 0; r < N_ANT; r++) begin
-            if (g == 0) begin
-              mul_a[lane][2*r]   = h_q[lane][r].re;
-              mul_b[lane][2*r]   = h_q[lane][r].re;
-              mul_a[lane][2*r+1] = h_q[lane][r].im;
-              mul_b[lane][2*r+1] = h_q[lane][r].im;
-            end else if (lane % 2 == 0) begin
-              // real part: ai.re aj.re + ai.im aj.im
-              mul_a[lane][2*r]   = h_q[pair_row((g-1)*PAIRS_PER_GROUP+lane/2)][r].re;
-              mul_b[lane][2*r]   = h_q[pair_col((g-1)*PAIRS_PER_GROUP+lane/2)][r].re;
-              mul_a[lane][2*r+1] = h_q[pair_row((g-1)*PAIRS_PER_GROUP+lane/2)][r].im;
-              mul_b[lane][2*r+1] = h_q[pair_col((g-1)*PAIRS_PER_GROUP+lane/2)][r].im;
-            end else begin
-              // imaginary part: ai.re aj.im - ai.im aj.re
-              mul_a[lane][2*r] = h_q[pair_row((g-1)*PAIRS_PER_GROUP+lane/2)][r].re;
-              mul_b[lane][2*r] = h_q[pair_col((g-1)*PAIRS_PER_GROUP+lane/2)][r].im;
-              mul_a[lane][2*r+1] = h_q[pair_row((g-1)*PAIRS_PER_GROUP+lane/2)][r].im;
-              mul_b[lane][2*r+1] = h_q[pair_col((g-1)*PAIRS_PER_GROUP+lane/2)][r].re;
-              mul_minus[lane][2*r+1] = 1'b1;
-            end
-          end
-        end
+      dh_iq_t [N_ANT-1:0] column_a;
+      dh_iq_t [N_ANT-1:0] column_b;
+      logic               lane_on;
+      logic               imaginary;
+      column_a  = h_q[COLUMN_A[group_q][lane]];
+      column_b  = h_q[COLUMN_B[group_q][lane]];
+      lane_on   = group_active && !IDLE_LANE[group_q][lane];
+      imaginary = IMAGINARY[group_q][lane];
+      for (int unsigned r = 0; r < N_ANT; r++) begin
+        mul_a[lane][2*r]       = lane_on ? column_a[r].re : '0;
+        mul_a[lane][2*r+1]     = lane_on ? column_a[r].im : '0;
+        mul_b[lane][2*r]       = !lane_on ? '0 : imaginary ? column_b[r].im : column_b[r].re;
+        mul_b[lane][2*r+1]     = !lane_on ? '0 : imaginary ? column_b[r].re : column_b[r].im;
+        mul_minus[lane][2*r]   = 1'b0;
+        mul_minus[lane][2*r+1] = lane_on && imaginary;
       end
     end
   end
@@ -256,9 +302,13 @@ module dh_chan_gram
             level_q[level][2*e] : level_q[level][2*e+1];
       end
     end
-    if (tok_valid_i[MAX_OFF]) begin
-      largest_q  <= level_q[LEVELS][0];
-      largest3_q <= (ELEM_W + 2)'(level_q[LEVELS][0]) * (ELEM_W + 2)'(3);
+    for (int unsigned g = 0; g < N_DIAG_GROUP; g++) begin
+      if (tok_valid_i[MAX_OFF+g] && ((g == 0) || (level_q[LEVELS][0] > largest_q))) begin
+        largest_q <= level_q[LEVELS][0];
+      end
+    end
+    if (tok_valid_i[MAX_OFF+N_DIAG_GROUP]) begin
+      largest3_q <= (ELEM_W + 2)'(largest_q) * (ELEM_W + 2)'(3);
     end
   end
 
@@ -269,29 +319,44 @@ module dh_chan_gram
   logic signed [     G_W-1:0] pair_im_q  [N_PAIR];
 
   always_ff @(posedge clk_i) begin
-    if (tok_valid_i[SUM_OFF]) begin
-      for (int unsigned c = 0; c < N_ANT; c++) begin
-        diag_hold_q[c] <= sum_q[c];
-        energy_q[c]    <= ENERGY_W'(sum_q[c] - G_W'({nvar_q, 10'b0}));
+    for (int unsigned g = 0; g < N_DIAG_GROUP; g++) begin
+      if (tok_valid_i[SUM_OFF+g]) begin
+        for (int unsigned lane = 0; lane < N_LANE; lane++) begin
+          diag_hold_q[g*N_LANE+lane] <= sum_q[lane];
+          energy_q[g*N_LANE+lane]    <= ENERGY_W'(sum_q[lane] - G_W'({nvar_q, 10'b0}));
+        end
       end
     end
-    for (int unsigned g = 1; g < N_GROUP; g++) begin
+    for (int unsigned g = N_DIAG_GROUP; g < N_GROUP; g++) begin
       if (tok_valid_i[SUM_OFF+g]) begin
         for (int unsigned e = 0; e < PAIRS_PER_GROUP; e++) begin
-          pair_re_q[(g-1)*PAIRS_PER_GROUP+e] <= sum_q[2*e];
-          pair_im_q[(g-1)*PAIRS_PER_GROUP+e] <= sum_q[2*e+1];
+          if ((g - N_DIAG_GROUP) * PAIRS_PER_GROUP + e < N_PAIR) begin
+            pair_re_q[(g-N_DIAG_GROUP)*PAIRS_PER_GROUP+e] <= sum_q[2*e];
+            pair_im_q[(g-N_DIAG_GROUP)*PAIRS_PER_GROUP+e] <= sum_q[2*e+1];
+          end
         end
       end
     end
   end
 
-  // Stable ascending sort: column a goes below column b (a < b) when its energy is not larger
+  // Stable ascending sort: column a goes below column b (a < b) when its energy is not larger.
+  // The last diagonal group is compared straight from the lane sums.
+  logic signed [G_W-1:0] diag_now[N_ANT];
   logic before_q[N_ANT][N_ANT];
+
+  always_comb begin
+    for (int c = 0; c < int'(LAST_DIAG); c++) begin
+      diag_now[c] = diag_hold_q[c];
+    end
+    for (int unsigned lane = 0; lane < N_LANE; lane++) begin
+      diag_now[LAST_DIAG+lane] = sum_q[lane];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned a = 0; a < N_ANT; a++) begin
       for (int unsigned b = 0; b < N_ANT; b++) begin
-        before_q[a][b] <= (a < b) ? (sum_q[a] <= sum_q[b]) : 1'b0;
+        before_q[a][b] <= (a < b) ? (diag_now[a] <= diag_now[b]) : 1'b0;
       end
     end
   end

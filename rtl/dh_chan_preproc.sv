@@ -22,14 +22,24 @@ module dh_chan_preproc
     output logic                                  busy_o
 );
 
+  // Gram lanes: all columns at once, or two lanes reused over a long tone interval
+  localparam int unsigned GRAM_LANES = (CHAN_II >= 8 * N_ANT) ? 2 : N_ANT;
+  localparam int unsigned GRAM_GROUPS = N_ANT / GRAM_LANES +
+      (N_ANT * (N_ANT - 1) / 2 + GRAM_LANES / 2 - 1) / (GRAM_LANES / 2);
+
   // Schedule
-  localparam int unsigned PIVOT_OFF = 7;
+  localparam int unsigned PIVOT_OFF = 5 + N_ANT / GRAM_LANES + 1;
+  localparam int unsigned S_COPY = 5 + GRAM_GROUPS;
+  localparam int unsigned T_COPY = (CHAN_II < 23 + N_ANT) ? CHAN_II : 23 + N_ANT;
   localparam int unsigned STEP_OUT = 2 * RD_W / 4 + INVR_W / 2 + 4;
   localparam int unsigned PERIOD = STEP_OUT + 4;
-  localparam int unsigned LATENCY = PIVOT_OFF + (N_ANT - 1) * PERIOD + STEP_OUT + N_ANT;
+  // The first step reads the pivot row of S from offset STEP_OUT - 5 and T from N_ANT - 1 later
+  localparam int S_READY = int'(S_COPY) + 6 - int'(STEP_OUT);
+  localparam int T_READY = int'(T_COPY) + 7 - int'(STEP_OUT) - int'(N_ANT);
+  localparam int STEP0_LOW = (S_READY > int'(PIVOT_OFF)) ? S_READY : int'(PIVOT_OFF);
+  localparam int unsigned STEP0_OFF = (T_READY > STEP0_LOW) ? T_READY : STEP0_LOW;
+  localparam int unsigned LATENCY = STEP0_OFF + (N_ANT - 1) * PERIOD + STEP_OUT + N_ANT;
   localparam int unsigned TOK_N = LATENCY + 1;
-  localparam int unsigned S_COPY = N_ANT + 5;
-  localparam int unsigned T_COPY = (CHAN_II < 23 + N_ANT) ? CHAN_II : 23 + N_ANT;
   localparam int unsigned SLOTS_NEEDED = (LATENCY + CHAN_II) / CHAN_II;
   localparam int unsigned TONE_SLOT_W = (SLOTS_NEEDED > 2) ? $clog2(SLOTS_NEEDED) : 1;
   localparam int unsigned N_TRI = N_ANT * (N_ANT + 1) / 2;
@@ -90,14 +100,33 @@ module dh_chan_preproc
 
   // Gram matrix, sort, gains
   logic signed [S_W-1:0] pivot[N_ANT+1];
-  logic [N_TRI-1:0] s_en[N_ANT];
-  logic s_bank[N_ANT];
-  logic [N_TRI-1:0][S_W-1:0] s_re[N_ANT];
-  logic [N_TRI-1:0][S_W-1:0] s_im[N_ANT];
-  logic [N_T-1:0] t_en[N_ANT];
-  logic t_bank[N_ANT];
-  logic [N_T-1:0][T_W-1:0] t_re[N_ANT];
-  logic [N_T-1:0][T_W-1:0] t_im[N_ANT];
+  logic [N_TRI-1:0] s_en;
+  logic s_bank;
+  logic [N_TRI-1:0][S_W-1:0] s_re;
+  logic [N_TRI-1:0][S_W-1:0] s_im;
+  logic [N_T-1:0] t_en;
+  logic t_bank;
+  logic [N_T-1:0][T_W-1:0] t_re;
+  logic [N_T-1:0][T_W-1:0] t_im;
+
+  // Links between the steps, one entry per cycle
+  logic [N_TRI-1:0] link_s_en[N_ANT+1];
+  logic link_s_bank[N_ANT+1];
+  logic signed [S_W-1:0] link_s_re[N_ANT+1];
+  logic signed [S_W-1:0] link_s_im[N_ANT+1];
+  logic [N_T-1:0] link_t_en[N_ANT+1];
+  logic link_t_bank[N_ANT+1];
+  logic signed [T_W-1:0] link_t_re[N_ANT+1];
+  logic signed [T_W-1:0] link_t_im[N_ANT+1];
+
+  assign link_s_en[0]   = '0;
+  assign link_s_bank[0] = 1'b0;
+  assign link_s_re[0]   = '0;
+  assign link_s_im[0]   = '0;
+  assign link_t_en[0]   = '0;
+  assign link_t_bank[0] = 1'b0;
+  assign link_t_re[0]   = '0;
+  assign link_t_im[0]   = '0;
 
   logic perm_wr;
   logic [TONE_SLOT_W-1:0] perm_slot;
@@ -112,9 +141,8 @@ module dh_chan_preproc
       .TONE_SLOT_W(TONE_SLOT_W),
       .S_W        (S_W),
       .T_W        (T_W),
-      .S_COPY     (S_COPY),
       .T_COPY     (T_COPY),
-      .PIVOT_OFF  (PIVOT_OFF)
+      .N_LANE     (GRAM_LANES)
   ) u_gram (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -123,14 +151,14 @@ module dh_chan_preproc
       .tone_h_i   (tone_h_i),
       .tone_nvar_i(tone_nvar_i),
       .d_o        (pivot[0]),
-      .s_wr_en_o  (s_en[0]),
-      .s_wr_bank_o(s_bank[0]),
-      .s_wr_re_o  (s_re[0]),
-      .s_wr_im_o  (s_im[0]),
-      .t_wr_en_o  (t_en[0]),
-      .t_wr_bank_o(t_bank[0]),
-      .t_wr_re_o  (t_re[0]),
-      .t_wr_im_o  (t_im[0]),
+      .s_wr_en_o  (s_en),
+      .s_wr_bank_o(s_bank),
+      .s_wr_re_o  (s_re),
+      .s_wr_im_o  (s_im),
+      .t_wr_en_o  (t_en),
+      .t_wr_bank_o(t_bank),
+      .t_wr_re_o  (t_re),
+      .t_wr_im_o  (t_im),
       .perm_wr_o  (perm_wr),
       .perm_slot_o(perm_slot),
       .perm_o     (perm),
@@ -155,48 +183,47 @@ module dh_chan_preproc
   dh_q_t q[N_ANT];
 
   for (genvar k = 0; k < N_ANT; k++) begin : g_step
-    // The last step has no next step, so its outputs of this group stay unread
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [N_TRI-1:0] next_s_en;
-    logic next_s_bank;
-    logic signed [S_W-1:0] next_s_re;
-    logic signed [S_W-1:0] next_s_im;
-    logic [N_T-1:0] next_t_en;
-    logic next_t_bank;
-    logic signed [T_W-1:0] next_t_re;
-    logic signed [T_W-1:0] next_t_im;
-    /* verilator lint_on UNUSEDSIGNAL */
+    // Only the first step is loaded by the Gram unit
+    localparam bit FIRST = (k == 0);
 
     dh_chan_column_step #(
-        .ROW   (k),
-        .BASE  (PIVOT_OFF + k * PERIOD),
-        .TOK_N (TOK_N),
+        .ROW        (k),
+        .BASE       (STEP0_OFF + k * PERIOD),
+        .TOK_N      (TOK_N),
         .TONE_SLOT_W(TONE_SLOT_W),
-        .S_W   (S_W),
-        .T_W   (T_W)
+        .S_W        (S_W),
+        .T_W        (T_W)
     ) u_step (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .tok_valid_i  (tok_valid),
         .tok_slot_i   (tok_slot),
         .d_i          (pivot[k]),
-        .s_wr_en_i    (s_en[k]),
-        .s_wr_bank_i  (s_bank[k]),
-        .s_wr_re_i    (s_re[k]),
-        .s_wr_im_i    (s_im[k]),
-        .t_wr_en_i    (t_en[k]),
-        .t_wr_bank_i  (t_bank[k]),
-        .t_wr_re_i    (t_re[k]),
-        .t_wr_im_i    (t_im[k]),
+        .s_wr_en_i    (FIRST ? s_en : '0),
+        .s_wr_bank_i  (FIRST ? s_bank : 1'b0),
+        .s_wr_re_i    (FIRST ? s_re : '0),
+        .s_wr_im_i    (FIRST ? s_im : '0),
+        .t_wr_en_i    (FIRST ? t_en : '0),
+        .t_wr_bank_i  (FIRST ? t_bank : 1'b0),
+        .t_wr_re_i    (FIRST ? t_re : '0),
+        .t_wr_im_i    (FIRST ? t_im : '0),
+        .s_link_en_i  (link_s_en[k]),
+        .s_link_bank_i(link_s_bank[k]),
+        .s_link_re_i  (link_s_re[k]),
+        .s_link_im_i  (link_s_im[k]),
+        .t_link_en_i  (link_t_en[k]),
+        .t_link_bank_i(link_t_bank[k]),
+        .t_link_re_i  (link_t_re[k]),
+        .t_link_im_i  (link_t_im[k]),
         .d_o          (pivot[k+1]),
-        .next_s_en_o  (next_s_en),
-        .next_s_bank_o(next_s_bank),
-        .next_s_re_o  (next_s_re),
-        .next_s_im_o  (next_s_im),
-        .next_t_en_o  (next_t_en),
-        .next_t_bank_o(next_t_bank),
-        .next_t_re_o  (next_t_re),
-        .next_t_im_o  (next_t_im),
+        .next_s_en_o  (link_s_en[k+1]),
+        .next_s_bank_o(link_s_bank[k+1]),
+        .next_s_re_o  (link_s_re[k+1]),
+        .next_s_im_o  (link_s_im[k+1]),
+        .next_t_en_o  (link_t_en[k+1]),
+        .next_t_bank_o(link_t_bank[k+1]),
+        .next_t_re_o  (link_t_re[k+1]),
+        .next_t_im_o  (link_t_im[k+1]),
         .rdiag_wr_o   (rdiag_wr[k]),
         .rdiag_slot_o (rdiag_slot[k]),
         .rdiag_o      (rdiag[k]),
@@ -210,18 +237,6 @@ module dh_chan_preproc
         .q_slot_o     (q_slot[k]),
         .q_o          (q[k])
     );
-
-    // The update lanes write one entry per cycle into the next step
-    if (k + 1 < N_ANT) begin : g_link
-      assign s_en[k+1]   = next_s_en;
-      assign s_bank[k+1] = next_s_bank;
-      assign s_re[k+1]   = {N_TRI{next_s_re}};
-      assign s_im[k+1]   = {N_TRI{next_s_im}};
-      assign t_en[k+1]   = next_t_en;
-      assign t_bank[k+1] = next_t_bank;
-      assign t_re[k+1]   = {N_T{next_t_re}};
-      assign t_im[k+1]   = {N_T{next_t_im}};
-    end
   end
 
   // Record assembly. Each group of fields has its own array, as deep as the number of tones that
@@ -266,8 +281,8 @@ module dh_chan_preproc
   dh_q_t [N_ANT-1:0][N_ANT-1:0] rec_qh;
 
   for (genvar k = 0; k < N_ANT; k++) begin : g_layer
-    localparam int unsigned DIAG_FIRST = PIVOT_OFF + k * PERIOD + RD_W / 2;
-    localparam int unsigned ROW_FIRST = PIVOT_OFF + k * PERIOD + STEP_OUT;
+    localparam int unsigned DIAG_FIRST = STEP0_OFF + k * PERIOD + RD_W / 2;
+    localparam int unsigned ROW_FIRST = STEP0_OFF + k * PERIOD + STEP_OUT;
     localparam int unsigned DIAG_DEPTH = group_depth(DIAG_FIRST);
     localparam int unsigned ROW_DEPTH = group_depth(ROW_FIRST);
 

@@ -10,6 +10,10 @@ module tb_chan_preproc;
 
   typedef dh_iq_t [N_ANT-1:0][N_ANT-1:0] matrix_t;
 
+  // Loops over the antennas run to this variable bound, so that Verilator keeps them as loops;
+  // unrolled at 8x8 they add megabytes of C++
+  int dimension;
+
   typedef struct {
     logic [TONE_AW-1:0] tone;
     dh_chan_rec_t       rec;
@@ -84,8 +88,8 @@ module tb_chan_preproc;
     real r_im  [N_ANT][N_ANT];
     real worst;
     floored = 1'b0;
-    for (int i = 0; i < N_ANT; i++) begin
-      for (int j = 0; j < N_ANT; j++) begin
+    for (int i = 0; i < dimension; i++) begin
+      for (int j = 0; j < dimension; j++) begin
         r_re[i][j] = 0.0;
         r_im[i][j] = 0.0;
         if (i == j) begin
@@ -102,8 +106,8 @@ module tb_chan_preproc;
     largest = 0.0;
     worst   = 0.0;
     for (int pass = 0; pass < 2; pass++) begin
-      for (int i = 0; i < N_ANT; i++) begin
-        for (int j = 0; j < N_ANT; j++) begin
+      for (int i = 0; i < dimension; i++) begin
+        for (int j = 0; j < dimension; j++) begin
           real g_re;
           real g_im;
           real p_re;
@@ -111,7 +115,7 @@ module tb_chan_preproc;
           real diff;
           g_re = 0.0;
           g_im = 0.0;
-          for (int k = 0; k < N_ANT; k++) begin
+          for (int k = 0; k < dimension; k++) begin
             real a_re;
             real a_im;
             real b_re;
@@ -128,7 +132,7 @@ module tb_chan_preproc;
           end
           p_re = 0.0;
           p_im = 0.0;
-          for (int k = 0; k < N_ANT; k++) begin
+          for (int k = 0; k < dimension; k++) begin
             p_re += r_re[k][i] * r_re[k][j] + r_im[k][i] * r_im[k][j];
             p_im += r_re[k][i] * r_im[k][j] - r_im[k][i] * r_re[k][j];
           end
@@ -187,7 +191,7 @@ module tb_chan_preproc;
         if ((rec != e.rec) && $test$plusargs("dump")) begin
           $display("DUMP h=%h nvar=%h", e.h, e.nvar);
         end
-        for (int i = 0; i < N_ANT; i++) begin
+        for (int i = 0; i < dimension; i++) begin
           check(rec.r_diag[i] >= RD_W'(128), "r_diag below the floor");
         end
         if (latency_seen < 0) begin
@@ -227,8 +231,8 @@ module tb_chan_preproc;
 
   function automatic matrix_t random_matrix(input int bits);
     matrix_t m;
-    for (int c = 0; c < N_ANT; c++) begin
-      for (int r = 0; r < N_ANT; r++) begin
+    for (int c = 0; c < dimension; c++) begin
+      for (int r = 0; r < dimension; r++) begin
         m[c][r].re = random_sample(bits);
         m[c][r].im = random_sample(bits);
       end
@@ -298,8 +302,8 @@ module tb_chan_preproc;
     dh_dpi_preproc(h, 0, model);
     expected = model;
     found = 1'b0;
-    for (int i = 0; i < N_ANT; i++) begin
-      for (int r = 0; r < N_ANT; r++) begin
+    for (int i = 0; i < dimension; i++) begin
+      for (int r = 0; r < dimension; r++) begin
         found |= (expected.qh[i][r].im == 16'sh7FFF);
       end
     end
@@ -325,16 +329,16 @@ module tb_chan_preproc;
             h[1][0].re = h[1][0].re + IQ_W'($urandom_range(0, 3));
           end
           4: begin
-            for (int c = 0; c < N_ANT; c++) begin
-              for (int r = 0; r < N_ANT; r++) begin
+            for (int c = 0; c < dimension; c++) begin
+              for (int r = 0; r < dimension; r++) begin
                 h[c][r].re = ($urandom_range(0, 1) != 0) ? 16'sh8000 : 16'sh7FFF;
                 h[c][r].im = ($urandom_range(0, 1) != 0) ? 16'sh8000 : 16'sh7FFF;
               end
             end
           end
           5: begin
-            for (int c = 0; c < N_ANT; c++) begin
-              for (int r = 0; r < N_ANT; r++) begin
+            for (int c = 0; c < dimension; c++) begin
+              for (int r = 0; r < dimension; r++) begin
                 h[c][r].re = 16'sh8000;
                 h[c][r].im = 16'sh8000;
               end
@@ -343,7 +347,7 @@ module tb_chan_preproc;
           6: h = random_matrix(3);
           7: begin
             // rank one: every column a multiple of the first
-            for (int c = 1; c < N_ANT; c++) begin
+            for (int c = 1; c < dimension; c++) begin
               h[c] = h[0];
             end
             h[0] = '0;
@@ -366,7 +370,7 @@ module tb_chan_preproc;
     int floored_layers;
     floored_layers = 0;
     for (int n = 0; n < 8; n++) begin
-      for (int c = 0; c < N_ANT; c++) begin
+      for (int c = 0; c < dimension; c++) begin
         for (int kind = 0; kind < 4; kind++) begin
           h = random_matrix(16);
           if (kind < 2) begin
@@ -377,7 +381,7 @@ module tb_chan_preproc;
           nvar = (kind % 2 == 0) ? '0 : NVAR_W'($urandom_range(1, 16));
           dh_dpi_preproc(h, int'(nvar), model);
           expected = model;
-          for (int i = 0; i < N_ANT; i++) begin
+          for (int i = 0; i < dimension; i++) begin
             floored_layers += int'(expected.r_diag[i] == RD_W'(128));
           end
           send(h, nvar, CHAN_II);
@@ -414,6 +418,7 @@ module tb_chan_preproc;
 
   initial begin
     cycle        = 0;
+    dimension    = N_ANT;
     checks       = 0;
     errors       = 0;
     records      = 0;
