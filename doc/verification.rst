@@ -1,0 +1,122 @@
+Verification plan
+=================
+
+The detector is checked against one transaction-level reference model, the bit-exact C model in
+``dv/cmodel/``, which was written from the interface and algorithm specifications without reading the RTL.
+Every testbench that compares values gets its expected values from that model, from an independent
+reference written in the testbench, or from the specification directly. A floating-point model and an
+exhaustive maximum-likelihood search in ``dv/py/`` are the references for detection accuracy.
+
+Top level
+---------
+
+``dv/tb/`` drives both input streams with random valid gaps, applies random backpressure on ``m_llr_*``,
+programs the registers over APB and feeds every port event to the C model in clock order (a commit before a
+vector accepted in the same cycle). The scoreboard compares every output beat bit for bit (data, TKEEP,
+TUSER, TLAST), checks order, the bank of every beat, zero unused lanes and the LLR sign invariant, and a
+cycle watchdog ends a hung run. Concurrent assertions check every port handshake, including that no
+TREADY or PREADY is high in reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``smoke_qpsk_k4``
+     - one set, a few QPSK vectors at K = 4 (also 2x2 and 8x8)
+   * - ``qpsk_k4_backpressure``
+     - random gaps on both inputs and random output stalls
+   * - ``throughput_qpsk``
+     - inputs always valid, output always ready: cycles per vector and latency, with sets loading
+       (also 2x2 and 8x8)
+   * - ``default_k12_mixed``
+     - K = 12 with mixed modulations across streams
+   * - ``bank_swap_in_flight``
+     - back-to-back sets while vectors stream, vectors in commit cycles, the bank of every beat
+   * - ``errors_vector``
+     - a vector before any set, a tone index out of range, an unwritten tone of a partial set
+   * - ``errors_channel``
+     - out-of-order columns, a tone index change, a tone out of range, TLAST mid-tone, beats before column 0
+   * - ``reset_mid_traffic``
+     - reset during vectors, during a set and with the output stalled, an access on every port in the
+       first cycle after reset, then a partial set with vectors inside and outside it
+   * - ``registers``
+     - reset values, PSLVERR cases, write one to clear, the interrupt, and configuration writes in
+       mid-traffic against the snapshot rule
+   * - ``corner_channels``
+     - a zero column, two equal columns, zero noise, saturated inputs, an estimate far outside the
+       constellation
+
+Units
+-----
+
+Only the hardest units have their own testbench against the model: the preprocessor, the child generator
+(cluster rule) and the sorter. The others have small unit tests that were written while they were built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Reference
+     - What it covers
+   * - ``chan_preproc``
+     - C model
+     - random, near-singular, zero and equal columns, zero noise, saturated and all-zero H, back-to-back
+       tones, reset; the R^H R accuracy figure
+   * - ``chan_store``
+     - C model and the interface specification
+     - set start and end, commit timing, bank flips with lookups in flight, every vector and beat error
+   * - ``child_gen``
+     - C model
+     - every modulation, points, boundaries, the all-removed fallback at (4.4, +/-1.9), far estimates, gain
+       classes, caps 9 and 16, QPSK with a weak layer
+   * - ``kbest_sorter`` (K_MAX 4, 7, 12, 16)
+     - a reference sort in the testbench
+     - random keys, ties, equal metrics, invalid masks, short lists, the K register; the list invariant
+   * - ``tree_layer``
+     - C model
+     - whole layers chained, root and non-root, K, cap and 2x2 builds
+   * - ``rotate_preest``, ``soft_out``
+     - C model
+     - every modulation, error vectors, few paths and ties, reset
+   * - ``regs``, ``vec_ingress``, ``out_fifo``, ``ram``
+     - the interface specification
+     - register map, pacing and snapshot, credits and order, RAM wrappers
+   * - ``order_sva``
+     - properties
+     - the output order properties of the formal proof as concurrent assertions
+   * - ``accuracy_smoke``
+     - floating-point model
+     - the floating-point model agrees with the bit-exact model on a few hundred vectors
+   * - ``cmodel``
+     - hand-worked values
+     - the DPI packing of every type
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys. The output order proof (``dv/formal/order/``) covers the vector ingress
+and the output buffer with the datapath replaced by a fixed 20-cycle in-order delay, at an output buffer
+depth of 4. It proves by k-induction (depth 4, unbounded) that beats leave in acceptance order with none
+lost or duplicated, and that a vector reaches the output within 24 cycles of the abstraction. The sorter
+proofs (``dv/formal/sorter/``) cover a merge node at K = 4 (BMC depth 3, which covers every input of a node
+whose only state is its output register), the root's first two merge sizes, and an insertion subgroup at
+K_MAX = 4 with arbitrary start contents (BMC depth 8). The whole folded sorter was not decided in 15
+minutes and is covered by simulation only.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 one-line faults drawn once by ``dv/mutants/draw.sh`` (15 in control
+logic, 15 in data logic). These are deliberate test bugs, applied only to a copy of the repository by
+``dv/mutants/run.sh``. A row counts as killed when its test fails by a check, an assertion or the
+watchdog; a build error or a time-out is not a kill. ``make mutants`` runs the rows of the units listed
+in ``dv/mutants/units.txt``.
+
+Accuracy
+--------
+
+``make accuracy-ser`` finds the SNR where the floating-point model reaches a symbol error rate of 10^-2 on
+fixed-seed 15-tap Rayleigh channels and measures the RTL there, with every vector checked against the C
+model. ``make accuracy-ml`` measures the SNR gap of the RTL to exhaustive ML for 4x4 16-QAM. Both run
+outside CI, because they take tens of minutes.
