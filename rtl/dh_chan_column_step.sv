@@ -73,7 +73,7 @@ module dh_chan_column_step
   localparam int unsigned RADICAND_W = 2 * RD_W;
   localparam int unsigned OFF_DIV = RADICAND_W / 4;
   localparam int unsigned OFF_INV = OFF_DIV + INVR_W / 2;
-  localparam int unsigned OFF_OUT = OFF_INV + 4;
+  localparam int unsigned OFF_OUT = OFF_INV + 5;
   localparam int unsigned LANE_DELAY = 4;
   localparam int unsigned PERIOD = OFF_OUT + LANE_DELAY;
   localparam int unsigned N_TRAIL = N_ANT - 1 - ROW;
@@ -320,10 +320,10 @@ module dh_chan_column_step
       .aux_o     (recip_floored)
   );
 
-  // The divider is restarted by the next tone before the last item is scaled, so we hold it
+  // The divider is restarted by the next tone before the last item is scaled, so we hold it. The
+  // scaler reads only the held copy, which keeps the token select off its multipliers.
   logic [INVR_W-1:0] recip_hold_q;
   logic              floor_hold_q;
-  logic [INVR_W-1:0] recip_used;
 
   always_ff @(posedge clk_i) begin
     if (tok(OFF_INV)) begin
@@ -332,7 +332,6 @@ module dh_chan_column_step
     end
   end
 
-  assign recip_used = tok(OFF_INV) ? recip : recip_hold_q;
 
   // Scaler operand: pivot row of S, then pivot column of T
   logic signed [OP_W-1:0] operand_re_q;
@@ -347,13 +346,13 @@ module dh_chan_column_step
     pick_im     = '0;
     pick_narrow = 1'b0;
     for (int c = 0; c < int'(N_SCALE); c++) begin
-      if (tok(OFF_INV - 1 + c)) begin
+      if (tok(OFF_INV + c)) begin
         if (c < int'(N_TRAIL)) begin
-          pick_re = s_re_q[bank(OFF_INV-1+c)][upper_index(ROW, ROW+1+c)];
-          pick_im = s_im_q[bank(OFF_INV-1+c)][upper_index(ROW, ROW+1+c)];
+          pick_re = s_re_q[bank(OFF_INV+c)][upper_index(ROW, ROW+1+c)];
+          pick_im = s_im_q[bank(OFF_INV+c)][upper_index(ROW, ROW+1+c)];
         end else begin
-          pick_re     = S_W'(t_re_q[bank(OFF_INV-1+c)][ROW*N_ANT+c-N_TRAIL]);
-          pick_im     = S_W'(t_im_q[bank(OFF_INV-1+c)][ROW*N_ANT+c-N_TRAIL]);
+          pick_re     = S_W'(t_re_q[bank(OFF_INV+c)][ROW*N_ANT+c-N_TRAIL]);
+          pick_im     = S_W'(t_im_q[bank(OFF_INV+c)][ROW*N_ANT+c-N_TRAIL]);
           pick_narrow = 1'b1;
         end
       end
@@ -379,7 +378,7 @@ module dh_chan_column_step
       .rst_ni      (rst_ni),
       .operand_re_i(operand_re_q),
       .operand_im_i(operand_im_q),
-      .recip_i     (recip_used),
+      .recip_i     (recip_hold_q),
       .narrow_i    (narrow_q),
       .result_re_o (scaled_re),
       .result_im_o (scaled_im)

@@ -31,7 +31,7 @@ module dh_chan_preproc
   localparam int unsigned PIVOT_OFF = 5 + N_ANT / GRAM_LANES + 1;
   localparam int unsigned S_COPY = 5 + GRAM_GROUPS;
   localparam int unsigned T_COPY = (CHAN_II < 23 + N_ANT) ? CHAN_II : 23 + N_ANT;
-  localparam int unsigned STEP_OUT = 2 * RD_W / 4 + INVR_W / 2 + 4;
+  localparam int unsigned STEP_OUT = 2 * RD_W / 4 + INVR_W / 2 + 5;
   localparam int unsigned PERIOD = STEP_OUT + 4;
   // The first step reads the pivot row of S from offset STEP_OUT - 5 and T from N_ANT - 1 later
   localparam int S_READY = int'(S_COPY) + 6 - int'(STEP_OUT);
