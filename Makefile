@@ -83,7 +83,7 @@ elab: partial-lists
 synth: partial-lists
 	$(SYNTH_RECIPE)
 
-# Lint and elab count as one test each beside every simulation
+# Lint, elab, the proofs and the mutant run count as one test each beside every simulation
 ci:
 	@mkdir -p $(BUILD)/ci
 	@rm -f $(BUILD)/ci/*.result
@@ -92,7 +92,12 @@ ci:
 	@$(MAKE) --no-print-directory test TEST_ARGS="--no-summary --results $(BUILD)/ci/test.result $(TEST_ARGS)" || true
 	@if $(MAKE) --no-print-directory elab; then echo "PASS elab"; else echo "FAIL elab"; fi \
 	  | tee /dev/stderr | tail -n 1 > $(BUILD)/ci/elab.result
-	@$(PYTHON) dv/scripts/summary.py $(BUILD)/ci/lint.result $(BUILD)/ci/test.result $(BUILD)/ci/elab.result
+	@if $(MAKE) --no-print-directory formal; then echo "PASS formal"; else echo "FAIL formal"; fi \
+	  | tee /dev/stderr | tail -n 1 > $(BUILD)/ci/formal.result
+	@if $(MAKE) --no-print-directory mutants; then echo "PASS mutants"; else echo "FAIL mutants"; fi \
+	  | tee /dev/stderr | tail -n 1 > $(BUILD)/ci/mutants.result
+	@$(PYTHON) dv/scripts/summary.py $(BUILD)/ci/lint.result $(BUILD)/ci/test.result $(BUILD)/ci/elab.result \
+	  $(BUILD)/ci/formal.result $(BUILD)/ci/mutants.result
 
 # Proofs, each failing on a failed or undecided property, then the benches that hold the same properties
 # as concurrent assertions, in the team simulator
