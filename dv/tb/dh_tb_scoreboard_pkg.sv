@@ -409,7 +409,8 @@ package dh_tb_scoreboard_pkg;
         sync_q1 = 1'b1;
       end
       if (!was_out) begin
-        if (commit || chan_accept || y_accept || apb_done || llr_valid) begin
+        // A two-state random start state is cleared only by the first edge, which is left unchecked
+        if (cycle > 1 && (commit || chan_accept || y_accept || apb_done || llr_valid)) begin
           fail("port activity while the block is in reset");
         end
         return;
