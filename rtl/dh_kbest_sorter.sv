@@ -3,9 +3,9 @@
 
 // A non-root layer delivers two survivors' children a cycle. Child slot s goes to subgroup g(s) of the
 // interleaved mapping (even slots to subgroups 0..7, odd slots to 8..15), where each subgroup keeps its
-// own sorted list by insertion. After the last pair a folded merge tree (4, 2, 1 and 1 nodes, each node
-// used on two consecutive cycles) keeps the K_MAX smallest keys, and positions at or after the vector's
-// k are marked invalid. The root has a single survivor, so its 16 keys go straight into a small unfolded
+// own sorted list by insertion over two stages. After the last pair a folded merge tree (4, 2, 1 and 1
+// nodes, each node used on two consecutive cycles) keeps the K_MAX smallest keys, and positions at or
+// after the vector's k are marked invalid. The root has a single survivor, so its 16 keys go straight into a small unfolded
 // tree whose lists grow 1, 2, 4, 8 entries per level.
 module dh_kbest_sorter
   import dh_pkg::*;
@@ -34,26 +34,15 @@ module dh_kbest_sorter
   localparam int unsigned HalfGroups = Groups / 2;
   localparam int unsigned IssueCycles = (K_MAX + 1) / 2;
   // With a pair every cycle of the vector interval, the lists of the next vector start before the
-  // second half of the first merge level has read them, so that half keeps a copy.
+  // second half of the first merge level has read them, so the first half presents a copy.
   localparam bit NeedHold = !ROOT && (IssueCycles >= VEC_II);
   // Cycles from the last pair to the sorted list
-  localparam int unsigned Latency = ROOT ? 4 : 6;
+  localparam int unsigned Latency = ROOT ? 4 : 7;
 
   // Smaller {metric, index} first, invalid last
   function automatic logic output_before(input dh_key_t x, input dh_key_t y);
     return {~x.valid, x.metric, x.index} < {~y.valid, y.metric, y.index};
   endfunction
-
-  // Normalized input keys
-  dh_key_t [LANES-1:0][N_CHILD-1:0] keys;
-
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      for (int s = 0; s < N_CHILD; s++) begin
-        keys[l][s] = in_keys_i[l][s].valid ? in_keys_i[l][s] : InvalidKey;
-      end
-    end
-  end
 
   // Vector tag pipeline
   logic    [Latency-1:0]             stage_q;
@@ -85,6 +74,14 @@ module dh_kbest_sorter
     dh_key_t [7:0][Len1-1:0] level1;
     dh_key_t [3:0][Len2-1:0] level2;
     dh_key_t [1:0][Len3-1:0] level3;
+    dh_key_t [N_CHILD-1:0] keys;
+
+    // Normalized input keys
+    always_comb begin
+      for (int s = 0; s < N_CHILD; s++) begin
+        keys[s] = in_keys_i[0][s].valid ? in_keys_i[0][s] : InvalidKey;
+      end
+    end
 
     // Level 1: pairs of single keys
     for (genvar n = 0; n < 8; n++) begin : g_level1
@@ -95,8 +92,8 @@ module dh_kbest_sorter
           .clk_i   (clk_i),
           .rst_ni  (rst_ni),
           .en_i    (in_valid_i),
-          .a_i     (keys[0][2*n]),
-          .b_i     (keys[0][2*n+1]),
+          .a_i     (keys[2*n]),
+          .b_i     (keys[2*n+1]),
           .merged_o(level1[n])
       );
     end
@@ -147,40 +144,46 @@ module dh_kbest_sorter
     // A whole vector every cycle
     `DH_ASSERT(RootWholeVector, in_valid_i |-> in_first_i && in_last_i)
   end else begin : g_folded
-    dh_key_t [    Groups-1:0][K_MAX-1:0] group_list;
-    dh_key_t [    Groups-1:0][K_MAX-1:0] group_held;
-    dh_key_t [HalfGroups-1:0][K_MAX-1:0] level1_in;
-    dh_key_t [           3:0][K_MAX-1:0] level1;
-    dh_key_t [           1:0][K_MAX-1:0] level2;
-    dh_key_t [     K_MAX-1:0]            level3;
-    dh_key_t [     K_MAX-1:0]            level3_prev_q;
+    dh_key_t [Groups-1:0][K_MAX-1:0] group_list;
+    dh_key_t [       3:0][K_MAX-1:0] level1;
+    dh_key_t [       1:0][K_MAX-1:0] level2;
+    dh_key_t [ K_MAX-1:0]            level3;
+    dh_key_t [ K_MAX-1:0]            level3_prev_q;
 
-    // Subgroups, interleaved by child slot
+    // Subgroups, interleaved by child slot. Level 1 reads subgroups 0..7 in the first cycle, and then
+    // each of them takes the list of subgroup g + 8, so no select sits in front of the comparators.
     for (genvar g = 0; g < Groups; g++) begin : g_group
       localparam int unsigned Slot = (g < HalfGroups) ? 2 * g : 2 * (g - HalfGroups) + 1;
+      localparam bit Lower = (g < HalfGroups);
+
+      logic                load;
+      dh_key_t [K_MAX-1:0] load_list;
+
+      if (Lower) begin : g_lower
+        assign load      = stage_q[1];
+        assign load_list = group_list[g+HalfGroups];
+      end else begin : g_upper
+        assign load      = 1'b0;
+        assign load_list = '0;
+      end
 
       dh_sort_subgroup #(
           .LEN (K_MAX),
-          .HOLD(NeedHold && (g >= HalfGroups))
+          .HOLD(NeedHold && Lower)
       ) u_subgroup (
-          .clk_i     (clk_i),
-          .rst_ni    (rst_ni),
-          .in_valid_i(in_valid_i),
-          .in_first_i(in_first_i),
-          .in_last_i (in_last_i),
-          .in_keys_i ({keys[1][Slot], keys[0][Slot]}),
-          .list_o    (group_list[g]),
-          .held_o    (group_held[g])
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .in_valid_i (in_valid_i),
+          .in_first_i (in_first_i),
+          .in_last_i  (in_last_i),
+          .in_keys_i  ({in_keys_i[LANES-1][Slot], in_keys_i[0][Slot]}),
+          .load_i     (load),
+          .load_list_i(load_list),
+          .list_o     (group_list[g])
       );
     end
 
-    // Level 1: subgroups 0..7 in the first cycle, 8..15 in the second
-    always_comb begin
-      for (int g = 0; g < HalfGroups; g++) begin
-        level1_in[g] = stage_q[1] ? group_held[g+HalfGroups] : group_list[g];
-      end
-    end
-
+    // Level 1
     for (genvar n = 0; n < 4; n++) begin : g_level1
       dh_merge_node #(
           .IN_LEN (K_MAX),
@@ -188,9 +191,9 @@ module dh_kbest_sorter
       ) u_node (
           .clk_i   (clk_i),
           .rst_ni  (rst_ni),
-          .en_i    (stage_q[0] || stage_q[1]),
-          .a_i     (level1_in[2*n]),
-          .b_i     (level1_in[2*n+1]),
+          .en_i    (stage_q[1] || stage_q[2]),
+          .a_i     (group_list[2*n]),
+          .b_i     (group_list[2*n+1]),
           .merged_o(level1[n])
       );
     end
@@ -203,7 +206,7 @@ module dh_kbest_sorter
       ) u_node (
           .clk_i   (clk_i),
           .rst_ni  (rst_ni),
-          .en_i    (stage_q[1] || stage_q[2]),
+          .en_i    (stage_q[2] || stage_q[3]),
           .a_i     (level1[2*n]),
           .b_i     (level1[2*n+1]),
           .merged_o(level2[n])
@@ -217,14 +220,14 @@ module dh_kbest_sorter
     ) u_level3 (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .en_i    (stage_q[2] || stage_q[3]),
+        .en_i    (stage_q[3] || stage_q[4]),
         .a_i     (level2[0]),
         .b_i     (level2[1]),
         .merged_o(level3)
     );
 
     always_ff @(posedge clk_i) begin
-      if (stage_q[3]) begin
+      if (stage_q[4]) begin
         level3_prev_q <= level3;
       end
     end
@@ -236,7 +239,7 @@ module dh_kbest_sorter
     ) u_level4 (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .en_i    (stage_q[4]),
+        .en_i    (stage_q[5]),
         .a_i     (level3_prev_q),
         .b_i     (level3),
         .merged_o(final_keys)

@@ -1,16 +1,19 @@
 // Sorted list of one sorter subgroup, built by insertion two keys a cycle
 `include "dh_assert.svh"
 
-// Each cycle the two lanes deliver one key each and we insert both at once: both keys are compared with
-// every list entry and with each other in one level, and every list slot then takes its old entry, the
-// entry one or two places above, or one of the new keys. The first pair of a vector starts from an empty
-// list. Invalid keys must arrive normalized (metric and index all ones). On a tie, list entries stay
-// ahead of new keys and lane 0 stays ahead of lane 1, which only matters for invalid keys.
+// Insertion is split over two stages so that no compare feeds a select in the same cycle. The compare
+// stage compares both new keys with every list entry, with the pair still in the insert stage (which is
+// not in the list yet) and with each other. The insert stage counts the entries ahead of each new key,
+// which gives its position, and every list slot takes its old entry, the entry one or two places above,
+// or one of the new keys. Invalid keys are never inserted: they would only replace the invalid filler
+// of the list, which is the same normalized key (metric and index all ones). Between two vectors the
+// merge tree may load another subgroup's finished list into this one, so that a merge node reads both
+// of its lists from one register.
 module dh_sort_subgroup
   import dh_pkg::*;
 #(
     parameter int unsigned LEN  = K_MAX,
-    // Keep a copy of the finished list for one more cycle
+    // Present a copy of the finished list, so that the next vector may start at once
     parameter bit          HOLD = 1'b0
 ) (
     input  logic              clk_i,
@@ -22,11 +25,15 @@ module dh_sort_subgroup
     input  logic              in_first_i,
     input  logic              in_last_i,
     input  dh_key_t [    1:0] in_keys_i,
-    output dh_key_t [LEN-1:0] list_o,
-    output dh_key_t [LEN-1:0] held_o
+    input  logic              load_i,
+    input  dh_key_t [LEN-1:0] load_list_i,
+    output dh_key_t [LEN-1:0] list_o
 );
 
   localparam dh_key_t InvalidKey = '{valid: 1'b0, metric: '1, index: '1};
+  // Ahead of a new key: the list, the pair in the insert stage and the other new key
+  localparam int unsigned Ahead = LEN + 3;
+  localparam int unsigned PosW = $clog2(Ahead + 1);
 
   // Smaller {metric, index} first, invalid last
   function automatic logic insert_before(input dh_key_t x, input dh_key_t y);
@@ -43,80 +50,143 @@ module dh_sort_subgroup
     return ok;
   endfunction
 
-  dh_key_t [LEN-1:0] list_q;
-  dh_key_t [LEN-1:0] list_d;
-  dh_key_t [LEN-1:0] base;
+  function automatic dh_key_t gate_key(input dh_key_t key, input logic take);
+    return key & {$bits(dh_key_t) {take}};
+  endfunction
 
-  // Old list, empty at the first pair
-  always_comb begin
-    for (int i = 0; i < LEN; i++) begin
-      base[i] = in_first_i ? InvalidKey : list_q[i];
+  function automatic logic [PosW-1:0] count_ones(input logic [Ahead-1:0] bits);
+    logic [PosW-1:0] count;
+    count = '0;
+    for (int i = 0; i < Ahead; i++) begin
+      count = count + PosW'(bits[i]);
     end
+    return count;
+  endfunction
+
+  dh_key_t [LEN-1:0]            list_q;
+  dh_key_t [LEN-1:0]            list_d;
+
+  // Insert stage registers
+  logic                         insert_valid_q;
+  logic                         insert_first_q;
+  dh_key_t [    1:0]            insert_keys_q;
+  // Per new key, whether each list entry, each key of the insert stage and the other new key are ahead
+  logic    [    1:0][Ahead-1:0] ahead_d;
+  logic    [    1:0][Ahead-1:0] ahead_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Compare stage
+
+  // The list holds earlier pairs of this vector unless the insert stage holds its first pair, and
+  // the insert stage holds a pair of this vector whenever it is valid and this pair is not the first.
+  logic                         list_counts;
+  logic                         insert_counts;
+
+  assign list_counts   = !in_first_i && !(insert_valid_q && insert_first_q);
+  assign insert_counts = !in_first_i && insert_valid_q;
+
+  // On equal keys list entries and the insert stage go ahead, and lane 0 ahead of lane 1
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      for (int i = 0; i < LEN; i++) begin
+        ahead_d[l][i] = list_counts && !insert_before(in_keys_i[l], list_q[i]);
+      end
+      for (int k = 0; k < 2; k++) begin
+        ahead_d[l][LEN+k] = insert_counts && !insert_before(in_keys_i[l], insert_keys_q[k]);
+      end
+    end
+    ahead_d[0][LEN+2] = insert_before(in_keys_i[1], in_keys_i[0]);
+    ahead_d[1][LEN+2] = !ahead_d[0][LEN+2];
   end
 
-  // Comparisons
-  logic [LEN-1:0] a_before;
-  logic [LEN-1:0] b_before;
-  logic           b_before_a;
-
-  always_comb begin
-    for (int i = 0; i < LEN; i++) begin
-      a_before[i] = insert_before(in_keys_i[0], base[i]);
-      b_before[i] = insert_before(in_keys_i[1], base[i]);
-    end
-    b_before_a = insert_before(in_keys_i[1], in_keys_i[0]);
-  end
-
-  // Slot select
-  always_comb begin
-    logic take_same;
-    logic take_one_up;
-    logic take_two_up;
-    logic take_a;
-    logic take_b;
-    for (int m = 0; m < LEN; m++) begin
-      take_same = !a_before[m] && !b_before[m];
-      take_one_up = (m >= 1) && (a_before[m-1] ^ b_before[m-1]);
-      take_two_up = (m >= 2) && a_before[m-2] && b_before[m-2];
-      // Key a has m list entries ahead of it, or m - 1 and key b
-      take_a = a_before[m] && ((m == 0) || !a_before[m-1]) && !b_before_a;
-      take_b = b_before[m] && ((m == 0) || !b_before[m-1]) && b_before_a;
-      if (m >= 1) begin
-        take_a = take_a || (a_before[m-1] && ((m == 1) || !a_before[m-2]) && b_before_a);
-        take_b = take_b || (b_before[m-1] && ((m == 1) || !b_before[m-2]) && !b_before_a);
-      end
-      list_d[m] = (base[m] & {$bits(dh_key_t) {take_same}}) |
-          (in_keys_i[0] & {$bits(dh_key_t) {take_a}}) | (in_keys_i[1] & {$bits(dh_key_t) {take_b}});
-      if (m >= 1) begin
-        list_d[m] = list_d[m] | (base[m-1] & {$bits(dh_key_t) {take_one_up}});
-      end
-      if (m >= 2) begin
-        list_d[m] = list_d[m] | (base[m-2] & {$bits(dh_key_t) {take_two_up}});
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      insert_valid_q <= 1'b0;
+    end else begin
+      insert_valid_q <= in_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
-      list_q <= list_d;
+      insert_first_q <= in_first_i;
+      insert_keys_q  <= in_keys_i;
+      ahead_q        <= ahead_d;
     end
   end
 
-  assign list_o = list_q;
+  // ---------------------------------------------------------------------------------------------
+  // Insert stage
 
-  // Copy of the finished list
+  // Positions, past the list for an invalid key
+  logic    [    1:0][PosW-1:0] position;
+  dh_key_t [LEN-1:0]           base;
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      position[l] = insert_keys_q[l].valid ? count_ones(ahead_q[l]) : PosW'(LEN);
+    end
+    for (int i = 0; i < LEN; i++) begin
+      base[i] = insert_first_q ? InvalidKey : list_q[i];
+    end
+  end
+
+  // Slot select
+  always_comb begin
+    logic take_a;
+    logic take_b;
+    logic a_above;
+    logic b_above;
+    for (int m = 0; m < LEN; m++) begin
+      take_a = (position[0] == PosW'(m));
+      take_b = (position[1] == PosW'(m));
+      a_above = (position[0] < PosW'(m));
+      b_above = (position[1] < PosW'(m));
+      list_d[m] = gate_key(insert_keys_q[0], take_a) | gate_key(insert_keys_q[1], take_b);
+      list_d[m] = list_d[m] | gate_key(base[m], !take_a && !take_b && !a_above && !b_above);
+      if (m >= 1) begin
+        list_d[m] = list_d[m] | gate_key(base[m-1], !take_a && !take_b && (a_above ^ b_above));
+      end
+      if (m >= 2) begin
+        list_d[m] = list_d[m] | gate_key(base[m-2], !take_a && !take_b && a_above && b_above);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (insert_valid_q) begin
+      list_q <= list_d;
+    end else if (load_i && !HOLD) begin
+      list_q <= load_list_i;
+    end
+  end
+
+  // Presented list
   if (HOLD) begin : g_hold
+    logic              insert_last_q;
     dh_key_t [LEN-1:0] held_q;
 
     always_ff @(posedge clk_i) begin
-      if (in_valid_i && in_last_i) begin
-        held_q <= list_d;
+      if (in_valid_i) begin
+        insert_last_q <= in_last_i;
       end
     end
 
-    assign held_o = held_q;
+    always_ff @(posedge clk_i) begin
+      if (insert_valid_q && insert_last_q) begin
+        held_q <= list_d;
+      end else if (load_i) begin
+        held_q <= load_list_i;
+      end
+    end
+
+    assign list_o = held_q;
+
+    `DH_ASSERT(LoadAfterLastInsert, load_i |-> !(insert_valid_q && insert_last_q))
   end else begin : g_no_hold
-    assign held_o = list_q;
+    assign list_o = list_q;
+
+    `DH_ASSERT(LoadBetweenVectors, load_i |-> !insert_valid_q)
   end
 
   // Vector open between its first and last pair
@@ -130,9 +200,13 @@ module dh_sort_subgroup
     end
   end
 
-  `DH_ASSERT_KNOWN(ControlKnown, {in_valid_i, in_valid_i && in_first_i, in_valid_i && in_last_i})
+  `DH_ASSERT_KNOWN(ControlKnown, {in_valid_i, in_valid_i && in_first_i, in_valid_i && in_last_i,
+                                  load_i})
   `DH_ASSERT(FirstOpensVector, in_valid_i |-> (in_first_i || open_q))
   `DH_ASSERT(NoFirstWhileOpen, in_valid_i && in_first_i |-> !open_q)
-  `DH_ASSERT(InsertKeepsOrder, in_valid_i |-> list_sorted(list_d))
+  `DH_ASSERT(
+      PositionsDistinct,
+      insert_valid_q && insert_keys_q[0].valid && insert_keys_q[1].valid |-> position[0] != position[1])
+  `DH_ASSERT(InsertKeepsOrder, insert_valid_q |-> list_sorted(list_d))
 
 endmodule

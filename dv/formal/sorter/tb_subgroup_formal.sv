@@ -10,6 +10,7 @@ module tb_subgroup_formal
   localparam int unsigned StepW = 4;
   localparam int unsigned CountW = 8;
   localparam int unsigned MaxPairs = (K_MAX + 1) / 2 + 1;
+  localparam dh_key_t InvalidKey = '{valid: 1'b0, metric: '1, index: '1};
 
   function automatic logic key_less(input dh_key_t x, input dh_key_t y);
     return {x.metric, x.index} < {y.metric, y.index};
@@ -24,7 +25,8 @@ module tb_subgroup_formal
     watch_q <= watch_q;
   end
 
-  // Reset in step 0, pairs from step 1; the list starts from arbitrary contents
+  // Reset in step 0, pairs from step 1; the list starts from arbitrary contents, and invalid keys
+  // carry any metric
   logic    [StepW-1:0] step_q = '0;
   logic    [StepW-1:0] pairs;
   logic                rst_n;
@@ -44,9 +46,9 @@ module tb_subgroup_formal
     in_first = (step_q == StepW'(1));
     in_last  = (step_q == pairs);
     for (int l = 0; l < 2; l++) begin
-      in_keys[l].valid = in_valid && free_valid_i[l];
-      in_keys[l].metric = free_valid_i[l] ? free_metric_i[l] : '1;
-      in_keys[l].index = free_valid_i[l] ? {RANK_W'(2 * (int'(step_q) - 1) + l), SLOT16_W'(0)} : '1;
+      in_keys[l].valid  = in_valid && free_valid_i[l];
+      in_keys[l].metric = free_metric_i[l];
+      in_keys[l].index  = {RANK_W'(2 * (int'(step_q) - 1) + l), SLOT16_W'(0)};
     end
   end
 
@@ -55,22 +57,48 @@ module tb_subgroup_formal
 
   dh_sort_subgroup #(
       .LEN (K_MAX),
-      .HOLD(1'b1)
+      .HOLD(1'b0)
   ) u_dut (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_n),
-      .in_valid_i(in_valid),
-      .in_first_i(in_first),
-      .in_last_i (in_last),
-      .in_keys_i (in_keys),
-      .list_o    (list),
-      .held_o    (held)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .in_valid_i (in_valid),
+      .in_first_i (in_first),
+      .in_last_i  (in_last),
+      .in_keys_i  (in_keys),
+      .load_i     (1'b0),
+      .load_list_i('0),
+      .list_o     (list)
   );
 
-  // Reference counts
+  // The same pairs into a subgroup that presents a copy of its finished list
+  dh_sort_subgroup #(
+      .LEN (K_MAX),
+      .HOLD(1'b1)
+  ) u_dut_held (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .in_valid_i (in_valid),
+      .in_first_i (in_first),
+      .in_last_i  (in_last),
+      .in_keys_i  (in_keys),
+      .load_i     (1'b0),
+      .load_list_i('0),
+      .list_o     (held)
+  );
+
+  // Reference counts, and the same one step later when the list holds their pairs
   logic [CountW-1:0] total_q;
   logic [CountW-1:0] ahead_q;
   logic              seen_q;
+  logic [CountW-1:0] total_late_q;
+  logic [CountW-1:0] ahead_late_q;
+  logic              seen_late_q;
+
+  always_ff @(posedge clk_i) begin
+    total_late_q <= total_q;
+    ahead_late_q <= ahead_q;
+    seen_late_q  <= seen_q;
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
@@ -89,16 +117,19 @@ module tb_subgroup_formal
     end
   end
 
-  // After each pair, the list and its held copy after the last
+  // Two steps after each pair, the list, and the copy after the last
   logic [CountW-1:0] count;
   logic              ordered;
   logic              holds_watch;
+  logic              normalized;
 
   always_comb begin
     count = '0;
     ordered = 1'b1;
     holds_watch = 1'b0;
+    normalized = 1'b1;
     for (int m = 0; m < K_MAX; m++) begin
+      if (!list[m].valid && list[m] != InvalidKey) normalized = 1'b0;
       if (list[m].valid) count = count + 1'b1;
       if (list[m].valid && list[m] == watch_q) holds_watch = 1'b1;
       if (m > 0 && list[m].valid && !(list[m-1].valid && key_less(list[m-1], list[m])))
@@ -108,12 +139,13 @@ module tb_subgroup_formal
 
   // Checked in the same step as the values they read
   always_comb begin
-    if (step_q >= StepW'(2) && step_q <= pairs + 1'b1) begin
+    if (step_q >= StepW'(3) && step_q <= pairs + StepW'(2)) begin
       assert (ordered);
-      assert (count == ((total_q < CountW'(K_MAX)) ? total_q : CountW'(K_MAX)));
-      if (seen_q && ahead_q < CountW'(K_MAX)) assert (holds_watch);
+      assert (normalized);
+      assert (count == ((total_late_q < CountW'(K_MAX)) ? total_late_q : CountW'(K_MAX)));
+      if (seen_late_q && ahead_late_q < CountW'(K_MAX)) assert (holds_watch);
     end
-    if (step_q == pairs + 1'b1) assert (held == list);
+    if (step_q == pairs + StepW'(2)) assert (held == list);
   end
 
 endmodule

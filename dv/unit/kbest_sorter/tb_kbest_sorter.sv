@@ -3,7 +3,7 @@ module tb_kbest_sorter;
   import dh_pkg::*;
 
   localparam int unsigned IssueCycles = (K_MAX + 1) / 2;
-  localparam int unsigned FoldedLatency = 6;
+  localparam int unsigned FoldedLatency = 7;
   localparam int unsigned RootLatency = 4;
 
   typedef struct {
