@@ -35,9 +35,33 @@ module dh_sort_subgroup
   localparam int unsigned Ahead = LEN + 3;
   localparam int unsigned PosW = $clog2(Ahead + 1);
 
-  // Smaller {metric, index} first, invalid last
+  // Smaller {metric, index} first, invalid last. Written as a tree of (less, equal) pairs, because
+  // synthesis otherwise builds a ripple compare.
   function automatic logic insert_before(input dh_key_t x, input dh_key_t y);
-    return {~x.valid, x.metric, x.index} < {~y.valid, y.metric, y.index};
+    localparam int unsigned KeyW = $bits(dh_key_t);
+    logic [KeyW-1:0] a;
+    logic [KeyW-1:0] b;
+    logic [KeyW-1:0] less;
+    logic [KeyW-1:0] equal;
+    int unsigned count;
+    a = {~x.valid, x.metric, x.index};
+    b = {~y.valid, y.metric, y.index};
+    less = ~a & b;
+    equal = ~(a ^ b);
+    count = KeyW;
+    for (int level = 0; level < $clog2(KeyW); level++) begin
+      for (int i = 0; i < KeyW; i++) begin
+        if (2 * i + 1 < count) begin
+          less[i]  = less[2*i+1] | (equal[2*i+1] & less[2*i]);
+          equal[i] = equal[2*i+1] & equal[2*i];
+        end else if (2 * i < count) begin
+          less[i]  = less[2*i];
+          equal[i] = equal[2*i];
+        end
+      end
+      count = (count + 1) / 2;
+    end
+    return less[0];
   endfunction
 
   function automatic logic list_sorted(input dh_key_t [LEN-1:0] list);
