@@ -2,7 +2,8 @@
 //
 // The box from the cluster selector arrives BOX_DELAY cycles after the estimate. Every box level lies
 // within two levels of the sliced level k0, so we compute the distances and squares of those five levels
-// per axis while the selector runs, and only pick and add them once the box is known. Each child then
+// per axis while the selector runs (each square in two stages of 8-bit halves), and only pick and add
+// them once the box is known. Each child then
 // takes one sum of squares, a 24x22 multiply split over two stages, and a saturating add.
 `include "dh_assert.svh"
 
@@ -45,13 +46,14 @@ module dh_ped
   localparam int unsigned LevelShift = 9;
   localparam int unsigned HalfShift = 8;
 
-  // Stages of the early part: estimate delay, distances, squares
-  localparam int unsigned EstimateDepth = BOX_DELAY - 2;
+  // Stages of the early part: estimate delay, distances, partial squares, squares
+  localparam int unsigned EstimateDepth = BOX_DELAY - 3;
 
   localparam int unsigned BaseW = LEVEL_W + 2;
   localparam int unsigned GridW = BaseW + 2;
   localparam int unsigned DiffW = 16;
   localparam int unsigned SquareW = 2 * DiffW - 1;
+  localparam int unsigned HalfW = DiffW / 2;
   localparam int unsigned SumW = SquareW + 1;
   localparam int unsigned DistShift = 10;
   localparam int unsigned ScaledW = SumW - DistShift;
@@ -66,6 +68,11 @@ module dh_ped
   typedef logic signed [GridW-1:0] grid_t;
   typedef logic signed [DiffW-1:0] diff_t;
   typedef logic [SquareW-1:0] square_t;
+  typedef logic signed [HalfW-1:0] high_half_t;
+  typedef logic signed [HalfW:0] low_half_t;
+  typedef logic signed [2*HalfW-1:0] high_square_t;
+  typedef logic signed [2*HalfW:0] cross_t;
+  typedef logic [2*HalfW-1:0] low_square_t;
   typedef logic [ScaledW-1:0] scaled_t;
   typedef logic [PartW-1:0] part_t;
   typedef logic [LEVEL_W:0] count_t;
@@ -81,6 +88,11 @@ module dh_ped
   logic [BOX_DELAY:0][WT_W-1:0] weight_q;
   logic [BOX_DELAY+1:0][MET_W-1:0] metric_q;
   diff_t [NumAxes-1:0][NumLevels-1:0] diff_d, diff_q;
+  high_square_t [NumAxes-1:0][NumLevels-1:0] high_square_q;
+  cross_t [NumAxes-1:0][NumLevels-1:0] cross_q;
+  low_square_t [NumAxes-1:0][NumLevels-1:0] low_square_q;
+  high_half_t [NumAxes-1:0][NumLevels-1:0] high_half;
+  low_half_t [NumAxes-1:0][NumLevels-1:0] low_half;
   square_t [NumAxes-1:0][NumLevels-1:0] square_q;
 
   // Late part, one entry per child
@@ -163,11 +175,34 @@ module dh_ped
     end
   end
 
+  // d^2 = high^2 2^16 + 2 high low 2^8 + low^2, with the signed high and unsigned low byte of d
+  always_comb begin
+    for (int axis = 0; axis < NumAxes; axis++) begin
+      for (int idx = 0; idx < NumLevels; idx++) begin
+        high_half[axis][idx] = diff_q[axis][idx][DiffW-1:HalfW];
+        low_half[axis][idx]  = {1'b0, diff_q[axis][idx][HalfW-1:0]};
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     diff_q <= diff_d;
     for (int axis = 0; axis < NumAxes; axis++) begin
       for (int idx = 0; idx < NumLevels; idx++) begin
-        square_q[axis][idx] <= square_t'(diff_q[axis][idx] * diff_q[axis][idx]);
+        high_square_q[axis][idx] <= high_square_t'(high_half[axis][idx] * high_half[axis][idx]);
+        cross_q[axis][idx] <= cross_t'(high_half[axis][idx] * low_half[axis][idx]);
+        low_square_q[axis][idx]  <= low_square_t'(diff_q[axis][idx][HalfW-1:0] *
+                                                  diff_q[axis][idx][HalfW-1:0]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int axis = 0; axis < NumAxes; axis++) begin
+      for (int idx = 0; idx < NumLevels; idx++) begin
+        square_q[axis][idx] <= square_t'((SumW'(high_square_q[axis][idx]) <<< DiffW) +
+                                         (SumW'(cross_q[axis][idx]) <<< (HalfW + 1)) +
+                                         SumW'(low_square_q[axis][idx]));
       end
     end
   end
@@ -268,7 +303,7 @@ module dh_ped
                base_t'({1'b0, box_lo_i[axis]}) + base_t'(box_width_i[axis]) <=
                base_t'(base_q[BOX_DELAY-1][axis]) + base_t'(NumLevels))
   end
-  `DH_ASSERT(DelayLongEnough_A, BOX_DELAY >= 4)
+  `DH_ASSERT(DelayLongEnough_A, BOX_DELAY >= 5)
   `DH_ASSERT_KNOWN(ChildrenKnown_A, valid_o ? {child_valid_o, metric_o, sym_o} : '0)
 
 endmodule
