@@ -96,12 +96,21 @@ module dh_ram_1r1w #(
     assign rdata_o = rdata_q;
   end
 
-  // The wrapper has no reset, so the checks run from time zero and skip unknown enables
-  `DH_ASSERT(WriteKnown, we_i |-> !$isunknown(waddr_i), clk_i, 1'b1)
-  `DH_ASSERT(ReadKnown, re_i |-> !$isunknown(raddr_i), clk_i, 1'b1)
-  `DH_ASSERT(WriteAddressInRange, we_i |-> (32'(waddr_i) < DEPTH), clk_i, 1'b1)
-  `DH_ASSERT(ReadAddressInRange, re_i |-> (32'(raddr_i) < DEPTH), clk_i, 1'b1)
+`ifndef SYNTHESIS
+  // The wrapper has no reset, so its checks start after the first edge, which is the one that clears a
+  // random start state of the requester in a two-state simulation
+  logic checks_on_q;
+
+  initial checks_on_q = 1'b0;
+
+  always @(posedge clk_i) checks_on_q <= 1'b1;
+`endif
+
+  `DH_ASSERT(WriteKnown, we_i |-> !$isunknown(waddr_i), clk_i, checks_on_q)
+  `DH_ASSERT(ReadKnown, re_i |-> !$isunknown(raddr_i), clk_i, checks_on_q)
+  `DH_ASSERT(WriteAddressInRange, we_i |-> (32'(waddr_i) < DEPTH), clk_i, checks_on_q)
+  `DH_ASSERT(ReadAddressInRange, re_i |-> (32'(raddr_i) < DEPTH), clk_i, checks_on_q)
   // The macro leaves a read of the address being written undefined
-  `DH_ASSERT(NoReadOfWrittenAddress, (re_i && we_i) |-> (raddr_i != waddr_i), clk_i, 1'b1)
+  `DH_ASSERT(NoReadOfWrittenAddress, (re_i && we_i) |-> (raddr_i != waddr_i), clk_i, checks_on_q)
 
 endmodule

@@ -84,8 +84,17 @@ module dh_ram_sp #(
     assign rdata_o = rdata_q;
   end
 
-  // The wrapper has no reset, so the checks run from time zero and skip unknown enables
-  `DH_ASSERT(AccessKnown, en_i |-> !$isunknown({we_i, addr_i}), clk_i, 1'b1)
-  `DH_ASSERT(AddressInRange, en_i |-> (32'(addr_i) < DEPTH), clk_i, 1'b1)
+`ifndef SYNTHESIS
+  // The wrapper has no reset, so its checks start after the first edge, which is the one that clears a
+  // random start state of the requester in a two-state simulation
+  logic checks_on_q;
+
+  initial checks_on_q = 1'b0;
+
+  always @(posedge clk_i) checks_on_q <= 1'b1;
+`endif
+
+  `DH_ASSERT(AccessKnown, en_i |-> !$isunknown({we_i, addr_i}), clk_i, checks_on_q)
+  `DH_ASSERT(AddressInRange, en_i |-> (32'(addr_i) < DEPTH), clk_i, checks_on_q)
 
 endmodule
