@@ -189,17 +189,24 @@ while IFS=$'\t' read -r id unit file line class old new test; do
 done < "$selected"
 wait
 
+# A waived survivor (dv/mutants/waivers.tsv: id, reason) counts neither way; any other outcome of a waived
+# row still counts
 killed=0
 other=0
+waived=0
 printf '%-4s %-14s %-34s %-8s %-12s %s\n' id unit line class result test
 while IFS=$'\t' read -r id unit file line class old new test; do
   result=$(cat "$out/$id/result" 2>/dev/null || echo error)
-  printf '%-4s %-14s %-34s %-8s %-12s %s\n' "$id" "$unit" "$file:$line" "$class" "$result" "$test"
-  if [ "$result" = killed ]; then
-    killed=$((killed + 1))
-  else
-    other=$((other + 1))
+  if [ "$result" = survived ] && [ -f dv/mutants/waivers.tsv ] && cut -f1 dv/mutants/waivers.tsv | grep -qx "$id"; then
+    result=waived
   fi
+  printf '%-4s %-14s %-34s %-8s %-12s %s\n' "$id" "$unit" "$file:$line" "$class" "$result" "$test"
+  case "$result" in
+    killed) killed=$((killed + 1)) ;;
+    waived) waived=$((waived + 1)) ;;
+    *) other=$((other + 1)) ;;
+  esac
 done < "$selected"
+echo "$waived waived survivors (reasons in dv/mutants/waivers.tsv)"
 echo "$killed passed, $other failed"
-[ "$other" -eq 0 ]
+[ "$other" -eq 0 ] && [ "$killed" -gt 0 ]
