@@ -5,7 +5,7 @@ The plan was reviewed before design by reviewers who had no part in it and who w
 requirements and the plan. They worked concrete cases through it and reported the faults they could show.
 A second review of the plan later added four cases (R-11 to R-14). The table keeps each finding, the fix
 that the specification now carries, and the test or run that covers it. "Planned" marks a covering test
-that does not exist yet.
+that does not exist yet; none is left in this table.
 
 .. list-table::
    :header-rows: 1
@@ -38,8 +38,8 @@ that does not exist yet.
      - high
      - Interference is cancelled with rho scaled by the ratio of the two grid factors, and only the
        slicer's copy of the estimate is clamped (see also R-13).
-     - child generator unit test (every modulation pair), top test ``default_k12_mixed``; the comparison
-       with the floating-point model is planned
+     - child generator unit test (every modulation pair), top test ``default_k12_mixed``, and the
+       ``accuracy_smoke`` comparison of the bit-exact and floating-point models on mixed modulations
    * - R-4
      - An LLR of zero (y = 0, a zero column, ties, low SNR, clip written as 0) breaks the rule that each
        LLR's sign gives the best path's bit.
@@ -99,7 +99,7 @@ that does not exist yet.
      - high
      - The soft output subtracts sigma^2 sum |s_i|^2 from each final path's metric before choosing the best
        path and the counter-hypotheses. The tree keeps the augmented metric for pruning.
-     - soft output unit test against the model; the accuracy comparison with exhaustive ML is planned
+     - soft output unit test against the model; ``make accuracy-ml`` (0.42 dB from exhaustive ML)
    * - R-13
      - An unsaturated pre-estimate x_hat needs about 40 integer bits with a floored diagonal, because every
        back-substitution step multiplies by 1/r_ii again, and cancelling it needs far wider multipliers.

@@ -1,0 +1,110 @@
+# Dunhuang-MIMO
+
+Dunhuang-MIMO is a soft-output 4x4 MIMO-OFDM detector for the receive chain of an access-point SoC. It
+sits between the FFT and channel estimator and the LDPC decoder. Each tone's channel is sorted and
+QR-decomposed once and kept in one of two SRAM banks. Every received tone vector is then searched by a
+four-layer K-best tree over adaptive overlapped clusters, after "A Cost-Effective Adaptive Overlapped
+Cluster-Based MIMO Detector in a Frequency Domain Reconfigurable Modem" (IEEE Access, 2019), and leaves as
+6-bit max-log LLRs. The block is hand-written SystemVerilog on one clock, targeting 600 MHz in ASAP7.
+
+```
+ s_chan AXIS --> chan_ingress --> chan_preproc ------> chan_store (bank 0 | bank 1, SRAM)
+ (H columns,     column/tone      sorted MMSE QR,        ^ one record read per vector
+  noise var)     checks           1 tone / 16 cycles     |
+ s_y AXIS ----> vec_ingress ----------------------> rotate_preest --> tree_layer 3 (root)
+ (y, tone, tag)  pacing, credits,                   z = Q^H y,        --> tree_layer 2 --> tree_layer 1
+                 bank tag, config snapshot          layer parameters  --> tree_layer 0 --> soft_out
+                                                                                            |
+ m_llr AXIS <------------------------------------------------------------------ out_fifo <--+
+ APB4 ---------> regs (modulation, K, thresholds, clip, status, counters) --> irq_o
+```
+
+## Features
+
+- 4 streams on 4 receive antennas, QPSK, 16-, 64- or 256-QAM per stream, mixed freely.
+- Sorted MMSE QR of [H; sigma I] by Cholesky of the augmented Gram matrix with a diagonal floor, so rank
+  deficient channels and zero noise give a finite R. Exact digit-recurrence square root and division.
+- Per-survivor interference-cancelled estimates, overlapped clusters with edge-ratio removal (threshold
+  register, default 1/35), dynamic sizing by layer gain (T1 = 0.8, T2 = 1.2), at most 16 children.
+- K-best search with K up to 12 (a register), a partial sorter of 16 interleaved insertion subgroups and a
+  folded rank-merge tree, ties broken by the lower index.
+- Max-log LLRs with the MMSE bias removed, scaled by the noise variance, 6 bits with a programmable clip,
+  IEEE 802.11 Gray labels, positive meaning bit 0.
+- Two channel banks of 1,024 tones. A new set loads while vectors keep using the active one, so the input
+  never stalls for a set, and every output beat reports the bank it used.
+- One vector every 8 cycles sustained, credit-based backpressure end to end, order kept by construction.
+- APB4 registers with legality checks, sticky status, counters and an interrupt. C header in `sw/dh_regs.h`.
+- Builds for 2x2, 4x4 and 8x8 antennas, K_MAX 4 to 16 and caps 9 to 16 through macros.
+
+The ports, registers and every error outcome are specified in `doc/interface.rst`, and the arithmetic bit
+for bit in `doc/algorithm.rst`. `doc/design_review.rst` keeps the review findings and their tests.
+
+## Using it
+
+```
+make ci        # lint, unit and top-level tests, synthesis lint; the CI command
+make lint      # Verilator -Wall and slang on the 2x2, 4x4 and 8x8 builds
+make test      # all simulations, one line per test and a closing count
+make elab      # synthesis lint (no latches, loops, undriven or multiply driven nets)
+make synth     # synthesis of the default build at the slow corner, reports in build/synth/
+make formal    # SymbiYosys proofs (output order, sorter parts)
+make mutants   # the mutant table against its tests
+make accuracy-ser accuracy-ml   # accuracy measurements on the RTL
+```
+
+`.ci/run` installs what is missing and runs `make ci`. The tool-specific commands and versions are in
+`tools/`, constraints and layout settings in `syn/`.
+
+## Measured results
+
+Every figure names the make target that measured it. Targets are the requirements' figures.
+
+| Figure | Target | Measured | Target that measured it |
+|---|---|---|---|
+| Vectors accepted, output never stalled (4x4, 2x2) | 1 per 8 cycles | 1 per 8.000 cycles, sets loading meanwhile | `make test` (`throughput_qpsk`) |
+| Vectors accepted, output never stalled (8x8) | 1 per 16 cycles | 1 per 16.000 cycles | `make test` (`throughput_qpsk_8x8`, simulator only) |
+| Latency, vector in to LLRs out (4x4 / 2x2 / 8x8) | 160 / 160 / 320 cycles | LATENCY_FIGURES | `make test` (`throughput_qpsk`) |
+| Set commit after TLAST (4x4 / 8x8) | 160 / 320 cycles | COMMIT_FIGURES | `make test` |
+| RTL SER against the floating-point model at its SER 1e-2 point (16-, 64-, 256-QAM) | within 10% | -0.5%, +1.7%, -0.5% (16-QAM at 20.9 dB, 64-QAM at 29.9 dB, 256-QAM at 37.6 dB) | `make accuracy-ser` |
+| 16-QAM SNR gap to exhaustive ML at SER 1e-2 | at most 0.5 dB | 0.42 dB (95% interval 0.30 to 0.54 dB) | `make accuracy-ml` |
+| R^H R against H^H H + sigma^2 I, of its largest element | 2^-10 (9.8e-4) | 4.8e-4 where the largest element is 1.0 or more; up to 6.7e-3 (4x4) and 1.2e-2 (8x8) on weaker channels | `make test` (`chan_preproc`) |
+| Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | SYNTH_FIGURES | `make synth` |
+| Output order, nothing lost or duplicated | proved | unbounded (k-induction, depth 4) at an output buffer of 4 entries | `make formal` |
+| Sorter keeps the K smallest keys | proved | merge node at K = 4 (BMC depth 3), insertion subgroup at K_MAX = 4 (BMC depth 8) | `make formal` |
+| Mutants killed | 30 of 30, at most 2 waived | MUTANT_FIGURES | `make mutants` |
+
+The accuracy runs used 19 channel sets of 2,048 vectors per modulation on fixed-seed 15-tap Rayleigh
+channels (100 ns RMS delay), with the bit-exact model checking every output beat. They were run on the RTL
+as it stood before the last timing changes, which kept every unit bit-exact to the model, and were not
+repeated after them. They take tens of minutes and run outside CI, as do `make synth` and the
+accuracy targets. CI runs `make ci`: lint, every unit and top-level test, synthesis lint, the proofs and
+the mutant rows of the units listed in `dv/mutants/units.txt`.
+
+## Known issues
+
+Each line is a missed target, a weakness or a step not yet run, with its reason.
+
+- Timing: the full design does not yet meet 600 MHz at the slow corner in synthesis (SYNTH_MISS). The
+  worst paths were pipelined twice (sorter insertion, Gram and column-step operands, child-generator
+  squares); the remaining ones are listed in build/synth/endpoints.txt after `make synth`.
+- R^H R accuracy: the 2^-10 bound holds for channels whose largest Gram element is 1.0 or more (4.8e-4
+  measured). Weaker channels reach 6.7e-3 (4x4) and 1.2e-2 (8x8), because R has a fixed LSB of 2^-12 and
+  the preprocessor has no block exponent.
+- The 16-QAM gap to exhaustive ML is 0.42 dB, inside the 0.5 dB target, but the upper end of its 95%
+  interval is 0.54 dB.
+- The 8x8 top-level tests run in the team simulator only. Verilator needs far more than the CI budget to
+  convert the 8x8 top level (the 8x8 units still run in Verilator).
+- Metric saturation: path metrics saturate at 2^20 - 1 (64 in units of |y|^2). For inputs far outside
+  the constellation every PED saturates, the sorter then orders by index alone, and the LLRs carry little
+  information. The result is exact to the specification, and the sign invariant holds.
+- The fixed-point QR can differ from a floating-point QR on badly conditioned tones (0.46% of 256-QAM
+  vectors at 37.6 dB take another path). No effect on the measured symbol error rates was seen.
+- Formal: the whole folded sorter was not decided within 15 minutes; its merge node and insertion
+  subgroup are proved at K_MAX = 4 and the folded schedule is covered by simulation only.
+- Mutants: M03 survives and is waived as equivalent by reasoning (dv/mutants/waivers.tsv), not proved by
+  eqy, which did not finish in 6 minutes.
+- Not run yet: layout (`make pnr` under the OpenROAD flow; only syn/config.mk exists), equivalence of
+  the netlist with eqcheck, the gate-level top-level test from X, and the coverage target (90% of lines
+  and branches with the test plan's cover points).
+- The channel store has a path of -260 ps from its lookup port to the RAM enable when synthesized alone
+  with the port delays of the constraints; inside the design that port is driven by a register.
