@@ -4,8 +4,7 @@ Design review
 The plan was reviewed before design by reviewers who had no part in it and who were given only the
 requirements and the plan. They worked concrete cases through it and reported the faults they could show.
 A second review of the plan later added four cases (R-11 to R-14). The table keeps each finding, the fix
-that the specification now carries, and the test or run that covers it. "Planned" marks a covering test
-that does not exist yet; none is left in this table.
+that the specification now carries, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1

@@ -18,7 +18,12 @@ ROOT = Path(__file__).resolve().parents[2]
 DEFAULT_BUILD = "4x4"
 # The top level of the 8x8 build takes Verilator far beyond the CI budget to convert (over 15 minutes),
 # so its top-level tests run in the team simulator only; the 8x8 units still run in Verilator.
-VERILATOR_TOP_SKIP = {"8x8": "Verilator conversion of the 8x8 top level exceeds the CI budget"}
+VERILATOR_TOP_SKIP = {
+    "8x8": "Verilator conversion of the 8x8 top level exceeds the CI budget",
+    "4x4_k4": "each extra top-level build costs Verilator minutes of conversion; the team simulator runs it",
+    "4x4_k16": "each extra top-level build costs Verilator minutes of conversion; the team simulator runs it",
+    "4x4_c9": "each extra top-level build costs Verilator minutes of conversion; the team simulator runs it",
+}
 INCLUDE_DIR = "rtl"
 FAIL_LINE = re.compile(r"%Error|Error:|\bERROR\b|assert\w*\W.*\bfail|\bfail\w*\W.*\bassert", re.IGNORECASE)
 PASS_LINE = re.compile(r"^TEST PASSED", re.MULTILINE)

@@ -63,12 +63,12 @@ Every figure names the make target that measured it. Targets are the requirement
 |---|---|---|---|
 | Vectors accepted, output never stalled (4x4, 2x2) | 1 per 8 cycles | 1 per 8.000 cycles, sets loading meanwhile | `make test` (`throughput_qpsk`) |
 | Vectors accepted, output never stalled (8x8) | 1 per 16 cycles | 1 per 16.000 cycles | `make test` (`throughput_qpsk_8x8`, simulator only) |
-| Latency, vector in to LLRs out (4x4 / 2x2 / 8x8) | 160 / 160 / 320 cycles | LATENCY_FIGURES | `make test` (`throughput_qpsk`) |
-| Set commit after TLAST (4x4 / 8x8) | 160 / 320 cycles | COMMIT_FIGURES | `make test` |
+| Latency, vector in to LLRs out (4x4 / 2x2 / 8x8) | 160 / 160 / 320 cycles | 131 / 73 / 247 cycles (fixed) | `make test` (`throughput_qpsk`) |
+| Set commit after TLAST (4x4 / 8x8) | 160 / 320 cycles | 125 / 256 cycles | `make test` |
 | RTL SER against the floating-point model at its SER 1e-2 point (16-, 64-, 256-QAM) | within 10% | -0.5%, +1.7%, -0.5% (16-QAM at 20.9 dB, 64-QAM at 29.9 dB, 256-QAM at 37.6 dB) | `make accuracy-ser` |
 | 16-QAM SNR gap to exhaustive ML at SER 1e-2 | at most 0.5 dB | 0.42 dB (95% interval 0.30 to 0.54 dB) | `make accuracy-ml` |
 | R^H R against H^H H + sigma^2 I, of its largest element | 2^-10 (9.8e-4) | 4.8e-4 where the largest element is 1.0 or more; up to 6.7e-3 (4x4) and 1.2e-2 (8x8) on weaker channels | `make test` (`chan_preproc`) |
-| Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | SYNTH_FIGURES | `make synth` |
+| Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed by 216 ps by the layout estimate (about 530 MHz); worst slack -283 ps by ideal clocks; 1,032,345 cells, 134,567 flops, 232,799 um^2 with 46 SRAM macros | `make synth` |
 | Output order, nothing lost or duplicated | proved | unbounded (k-induction, depth 4) at an output buffer of 4 entries | `make formal` |
 | Sorter keeps the K smallest keys | proved | merge node at K = 4 (BMC depth 3), insertion subgroup at K_MAX = 4 (BMC depth 8) | `make formal` |
 | Mutants killed | 30 of 30, at most 2 waived | MUTANT_FIGURES | `make mutants` |
@@ -84,9 +84,11 @@ the mutant rows of the units listed in `dv/mutants/units.txt`.
 
 Each line is a missed target, a weakness or a step not yet run, with its reason.
 
-- Timing: the full design does not yet meet 600 MHz at the slow corner in synthesis (SYNTH_MISS). The
-  worst paths were pipelined twice (sorter insertion, Gram and column-step operands, child-generator
-  squares); the remaining ones are listed in build/synth/endpoints.txt after `make synth`.
+- Timing: the full design does not yet meet 600 MHz at the slow corner in synthesis (missed by 216 ps, about 530 MHz, by the synthesis tool's layout estimate). Failing
+  paths were pipelined in two rounds (the sorter's insertion and merge compares, the Gram and column-step
+  operands, the PED squares). The worst remaining paths are the child generator's estimate products and
+  the cluster selector's ratio products, listed in build/synth/endpoints.txt after `make synth`, with
+  cells and flops per module in build/synth/summary.txt.
 - R^H R accuracy: the 2^-10 bound holds for channels whose largest Gram element is 1.0 or more (4.8e-4
   measured). Weaker channels reach 6.7e-3 (4x4) and 1.2e-2 (8x8), because R has a fixed LSB of 2^-12 and
   the preprocessor has no block exponent.
