@@ -236,7 +236,10 @@ class Runner:
                 "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
                 "--x-initial", "unique", "--x-assign", "unique",
                 "--top-module", bench.top, "-Mdir", work / "obj", "-o", "sim",
-                "-j", str(threads), "-CFLAGS", "-O2" if not bench.is_top else "-O1",
+                "-j", str(threads), "-CFLAGS", "-O2" if not bench.is_top else "-O0",
+                # The top level's C++ is several hundred megabytes, which the compiler only gets through
+                # in the CI budget without optimization
+                *(["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"] if bench.is_top else []),
                 *self.define_words(defines), "-f", bench.files, *objects,
             ]
             status, timed_out = self.run(command, work / "build.log", self.args.compile_timeout)
