@@ -106,7 +106,7 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
 - Mutants: M03 survives and is waived as equivalent by reasoning (dv/mutants/waivers.tsv), not proved by
   eqy, which did not finish in 6 minutes.
 - Not run yet: layout (`make pnr` under the OpenROAD flow; only syn/config.mk exists), equivalence of
-  the netlist with eqcheck, the gate-level top-level test from X, and the coverage target (90% of lines
+  the netlist with the equivalence checker, the gate-level top-level test from X, and the coverage target (90% of lines
   and branches with the test plan's cover points).
 - The channel store has a path of -260 ps from its lookup port to the RAM enable when synthesized alone
   with the port delays of the constraints; inside the design that port is driven by a register.
