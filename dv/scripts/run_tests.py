@@ -384,7 +384,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=300, help="wall-clock seconds per test")
-    parser.add_argument("--compile-timeout", type=int, default=1800)
+    parser.add_argument("--compile-timeout", type=int, default=3600)
     parser.add_argument("--build-dir", default="build/sim")
     parser.add_argument("--unit-dir", default="dv/unit", help="folder of the unit testbenches")
     parser.add_argument("--top-dir", default="dv/tb", help="folder of the top-level testbench")
