@@ -71,7 +71,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed by 216 ps by the layout estimate (about 530 MHz); worst slack -283 ps by ideal clocks; 1,032,345 cells, 134,567 flops, 232,799 um^2 with 46 SRAM macros | `make synth` |
 | Output order, nothing lost or duplicated | proved | unbounded (k-induction, depth 4) at an output buffer of 4 entries | `make formal` |
 | Sorter keeps the K smallest keys | proved | merge node at K = 4 (BMC depth 3), insertion subgroup at K_MAX = 4 (BMC depth 8) | `make formal` |
-| Mutants killed | 30 rows, at most 2 waived | 26 of 29 killed in the last run, M17 killed in the run before, M02 not yet completed, M03 waived | `make mutants` |
+| Mutants killed | 30 rows, at most 2 waived | 28 of 29 killed (M16 dropped, line gone), M03 waived as equivalent | `make mutants` |
 
 The accuracy runs used 19 channel sets of 2,048 vectors per modulation on fixed-seed 15-tap Rayleigh
 channels (100 ns RMS delay), with the bit-exact model checking every output beat. They were run on the RTL
@@ -106,7 +106,8 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
 - Mutants: M03 survives and is waived as equivalent by reasoning (dv/mutants/waivers.tsv), not proved by
   eqy, which did not finish in 6 minutes. M16 left the table because its line is gone after the column
   step was restructured, and the later draw that brings the table back to 30 rows has not been made.
-  M02's tree-layer build timed out on a loaded machine and its result is not yet known.
+- CI time: the Verilator builds of the larger unit benches (the K_MAX 16 tree layer above all) took over
+  half an hour each on a loaded machine, so a CI run takes well over the ten-minute aim.
 - Not run yet: layout (`make pnr` under the OpenROAD flow; only syn/config.mk exists), equivalence of
   the netlist with the equivalence checker, the gate-level top-level test from X, and the coverage target (90% of lines
   and branches with the test plan's cover points).
