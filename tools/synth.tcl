@@ -82,6 +82,7 @@ synthesize -stages $out_dir/stages
 report_results > $out_dir/results.txt
 report_worst_slack -digits 1 > $out_dir/worst_slack.txt
 report_checks -path_count 20 -format end > $out_dir/endpoints.txt
+report_checks -path_count 1000000 -slack_max 0 -format end > $out_dir/violations.txt
 report_checks > $out_dir/worst_path.txt
 report_design_area > $out_dir/area.txt
 report_cell_usage > $out_dir/cells_by_module.txt
