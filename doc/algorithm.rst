@@ -90,6 +90,21 @@ Channel preprocessing
 Inputs per tone are H (``h[r][c]``, row r, column c, signed 16 bits, LSB 2^-12) and the noise variance
 ``nvar`` (unsigned 16 bits, LSB 2^-14). The steps below run in order.
 
+**Block exponent.** A weak tone would leave most of R's fixed LSB unused, so we first scale H and the noise
+variance by a power of two per tone. With amax the largest magnitude of any component of any element of H
+(|-32768| counts as 32768) and bitlen(x) the number of bits of a positive integer (bitlen(1) = 1):
+
+- sh = 15 - bitlen(amax) when amax > 0, otherwise ``EXP_MAX`` (15), and never below 0;
+- sn = floor((16 - bitlen(nvar)) / 2) when nvar > 0, otherwise ``EXP_MAX``;
+- the exponent is ``bexp`` = min(sh, sn).
+
+Every step below, up to and including the Cholesky, uses h' = h 2^bexp and nvar' = nvar 2^(2 bexp) in place of
+h and nvar. Both still fit their 16-bit formats exactly, so the arithmetic is unchanged. Scaling the augmented
+matrix [H; sigma I] by 2^bexp leaves Q and the gains unchanged and scales R by 2^bexp, which rotation undoes
+(next section). The noise terms of the record (``nvar``, ``inv_nvar``) are those of the unscaled input. For
+example a tone whose largest component is 5 LSBs (bitlen 3) with nvar = 40 (bitlen 6) gets bexp = min(12, 5)
+= 5.
+
 **Column energies.** e_c = sum over r of (h.re^2 + h.im^2), LSB 2^-24. The largest element energy is
 m = max over r, c of (h.re^2 + h.im^2).
 
@@ -122,7 +137,10 @@ The record stores ``qh[i][r]`` = conj(q_i[r]), with the negated imaginary part s
 
 **Noise.** ``inv_nvar`` = 2^23 - 1 when nvar = 0, otherwise usat(floor(2^22 / nvar), 23), LSB 2^-8.
 
-The record holds ``perm``, ``qh``, ``r_diag``, ``inv_r``, ``r_off``, ``gain``, ``nvar`` and ``inv_nvar``.
+The record holds ``perm``, ``qh``, ``r_diag``, ``inv_r``, ``r_off``, ``gain``, ``nvar``, ``inv_nvar`` and
+``bexp``. ``r_diag``, ``inv_r`` and ``r_off`` belong to the scaled channel, so the tone's R is 2^-bexp times
+the stored one, and its R^H R reproduces H^H H + sigma^2 I to within the rounding of the stored R, relative
+to its largest element.
 A zero column, two equal columns or zero noise therefore give a finite R and finite reciprocals. The
 diagonal is real and at least 2^-5.
 
@@ -148,7 +166,7 @@ The modulation of layer i is lmod[i] = modulation of stream perm[i].
      - sat(rnd(sum over r of qh[i][r] y[r], 14), 20)
      - 2^-12
    * - zt_i
-     - sat(rnd(z_i inv_r[i], 16), 24)
+     - sat(rnd(z_i inv_r[i], 16 - bexp), 24)
      - 2^-12
    * - ``ztg`` of layer i
      - sat(rnd(zt_i ka[lmod[i]], 16), 24)
@@ -160,13 +178,15 @@ The modulation of layer i is lmod[i] = modulation of stream perm[i].
      - sat(rnd(rho_ij kr[lmod[i]][lmod[j]], 14), 24)
      - 2^-12
    * - ``weight`` of layer i
-     - usat(rnd(r_diag[i]^2 ia2[lmod[i]], 28), 24)
+     - usat(rnd(r_diag[i]^2 ia2[lmod[i]], 28 + 2 bexp), 24)
      - 2^-16
    * - ``corr`` of layer i
      - usat(rnd(nvar ia2[lmod[i]], 16), 20)
      - 2^-18
 
-Unused ``rhog`` entries are zero. zt is the first step of back-substitution, and ``ztg`` of the root layer
+The shifts by bexp undo the block exponent, so zt, ``weight`` and every metric of the search are those of
+the unscaled channel, and rho needs no correction because it is a ratio of two scaled values. Unused
+``rhog`` entries are zero. zt is the first step of back-substitution, and ``ztg`` of the root layer
 is the linear MMSE pre-estimate of the root symbol in grid units. Below the root we continue the
 back-substitution along each survivor's own decisions (next section), which takes the place of the
 reference's per-layer pre-estimate. We never form the unsaturated pre-estimate x_hat of the lower layers,
@@ -191,8 +211,10 @@ the two layers' grid factors. At the root, e = ``ztg``.
 
 **Slicing.** On each axis (I uses e.re, Q uses e.im), with M the layer's levels: the slicer's copy is
 es = e clamped to [-(M+1) 256, (M+1) 256], and k0 = clamp((es + 256 M) >> 9, 0, M-1) with an arithmetic
-shift. An estimate exactly on a decision boundary goes to the higher level. Only es is clamped. The PED
-uses e.
+shift. An estimate exactly on a decision boundary goes to the higher level. The clamp lies one level spacing
+beyond the outer levels, so it keeps the order of every level's distance on each axis, and the PED uses es
+too. Without it an estimate far outside the constellation (a saturated y over a channel of ordinary gain)
+saturates every child's metric, and the sorter would then order the children by index alone.
 
 **Overlapped windows.** On each axis the two 2-level windows containing k0 start at a_lo = min(max(k0-1, 0),
 M-2) and a_hi = min(k0, M-2), so they shift inward at the constellation edge (for QPSK both are {0, 1}).
@@ -224,10 +246,14 @@ symbol is (v(b_lo,I + io), v(b_lo,Q + qo)).
 
 **Partial Euclidean distance.** For a valid child c:
 
-  dI = sat(e.re - 256 c.re, 16), dQ = sat(e.im - 256 c.im, 16), dist = dI^2 + dQ^2 (LSB 2^-16),
-  ped = rnd(weight rnd(dist, 10), 8) (LSB 2^-14), metric = min(MET_MAX, parent metric + ped).
+  dI = es.re - 256 c.re, dQ = es.im - 256 c.im (LSB 2^-8, at most 2M 256 in magnitude),
+  pI = rnd(weight rnd(dI^2, 10), 8), pQ = rnd(weight rnd(dQ^2, 10), 8) (LSB 2^-14),
+  ped = pI + pQ, metric = min(MET_MAX, parent metric + ped).
 
-``MET_MAX`` is 2^20 - 1. Metrics are in the units of |y|^2 with LSB 2^-14.
+``MET_MAX`` is 2^20 - 1. Metrics are in the units of |y|^2 with LSB 2^-14. The weight is applied to each
+axis's square on its own, so a survivor needs one product per level of the box on each axis (at most 4 + 4)
+instead of one per child. Because the metric saturates at ``MET_MAX``, an implementation may saturate pI and
+pQ at 2^20 or more before the sum without changing the result.
 
 **Selection.** Every valid child of every valid survivor is a candidate with the key (metric, index),
 index = 16 rank + slot. Keys are unique. Let K = min(k register, ``K_MAX``) and C the number of
