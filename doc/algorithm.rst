@@ -96,7 +96,7 @@ variance by a power of two per tone. With amax the largest magnitude of any comp
 
 - sh = 15 - bitlen(amax) when amax > 0, otherwise ``EXP_MAX`` (15), and never below 0;
 - sn = floor((16 - bitlen(nvar)) / 2) when nvar > 0, otherwise ``EXP_MAX``;
-- the exponent is ``bexp`` = min(sh, sn).
+- the exponent is ``bexp`` = min(sh, sn), 0 to 15, kept in a 4-bit field (``BEXP_W``).
 
 Every step below, up to and including the Cholesky, uses h' = h 2^bexp and nvar' = nvar 2^(2 bexp) in place of
 h and nvar. Both still fit their 16-bit formats exactly, so the arithmetic is unchanged. Scaling the augmented
@@ -129,7 +129,7 @@ root's gain is therefore at least 1.0 (4096) for any nonzero H.
 4. ``inv_r[i]`` = usat(floor(2^28 / r_diag[i]), 22), LSB 2^-16.
 5. For every j > i: num_ij = g_ij - sum over k < i of conj(r_ki) r_kj, and ``r_off(i,j)`` =
    sat(rnd(num_ij inv_r[i], 28), 20), LSB 2^-12.
-6. For every row r: t = (a_i[r] << 14) - sum over k < i of r_off(k,i) q_k[r], and q_i[r] =
+6. For every row r, with a_i the scaled column: t = (a_i[r] << 14) - sum over k < i of r_off(k,i) q_k[r], and q_i[r] =
    sat(rnd(t inv_r[i], 28), 16), LSB 2^-14. When the floor applied, q_i is zero instead.
 
 The record stores ``qh[i][r]`` = conj(q_i[r]), with the negated imaginary part saturated to 16 bits
@@ -141,8 +141,10 @@ The record holds ``perm``, ``qh``, ``r_diag``, ``inv_r``, ``r_off``, ``gain``, `
 ``bexp``. ``r_diag``, ``inv_r`` and ``r_off`` belong to the scaled channel, so the tone's R is 2^-bexp times
 the stored one, and its R^H R reproduces H^H H + sigma^2 I to within the rounding of the stored R, relative
 to its largest element.
-A zero column, two equal columns or zero noise therefore give a finite R and finite reciprocals. The
-diagonal is real and at least 2^-5.
+A zero column, two equal columns or zero noise therefore give a finite R and finite reciprocals. The stored
+diagonal is real and at least R_FLOOR = 2^-5, so the floor of the tone's own R is 2^-(5 + bexp), relative to
+the tone's largest element like the rest of the arithmetic. The one tone whose R^H R cannot meet a bound
+relative to its largest element is H = 0 with nvar = 0, where that element is zero and R is the floor alone.
 
 We use the Cholesky factor of the augmented Gram matrix and form Q1 by forward substitution, rather than
 Gram-Schmidt on the 2N x N augmented matrix, because R^H R then reproduces H^H H + sigma^2 I up to the
@@ -185,7 +187,10 @@ The modulation of layer i is lmod[i] = modulation of stream perm[i].
      - 2^-18
 
 The shifts by bexp undo the block exponent, so zt, ``weight`` and every metric of the search are those of
-the unscaled channel, and rho needs no correction because it is a ratio of two scaled values. Unused
+the unscaled channel, and rho needs no correction because it is a ratio of two scaled values. The weight's
+shift reaches 58 at bexp = 15, where the result is zero. Note that metrics keep their absolute LSB of 2^-14
+in units of |y|^2, so on a very weak tone the weights round to a few LSBs and the search loses resolution
+even though R and zt are accurate. Unused
 ``rhog`` entries are zero. zt is the first step of back-substitution, and ``ztg`` of the root layer
 is the linear MMSE pre-estimate of the root symbol in grid units. Below the root we continue the
 back-substitution along each survivor's own decisions (next section), which takes the place of the
@@ -214,7 +219,9 @@ es = e clamped to [-(M+1) 256, (M+1) 256], and k0 = clamp((es + 256 M) >> 9, 0, 
 shift. An estimate exactly on a decision boundary goes to the higher level. The clamp lies one level spacing
 beyond the outer levels, so it keeps the order of every level's distance on each axis, and the PED uses es
 too. Without it an estimate far outside the constellation (a saturated y over a channel of ordinary gain)
-saturates every child's metric, and the sorter would then order the children by index alone.
+saturates every child's metric, and the sorter would then order the children by index alone. The clamp
+bounds each axis's distance but not the weight, so on a strong layer (r_ii of about 2.8 or more for QPSK) a
+far estimate can still saturate the nearest child.
 
 **Overlapped windows.** On each axis the two 2-level windows containing k0 start at a_lo = min(max(k0-1, 0),
 M-2) and a_hi = min(k0, M-2), so they shift inward at the constellation edge (for QPSK both are {0, 1}).
