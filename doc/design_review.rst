@@ -3,7 +3,11 @@ Design review
 
 The plan was reviewed before design by reviewers who had no part in it and who were given only the
 requirements and the plan. They worked concrete cases through it and reported the faults they could show.
-A second review of the plan later added four cases (R-11 to R-14). The table keeps each finding, the fix
+A second review of the plan later added four cases (R-11 to R-14). The per-tone block exponent and the
+clamped PED estimate were reviewed the same way before they were built, by a reviewer given only the
+requirements, the specification and the change, who worked weak and strong tones in one set, zero noise, a
+zero channel and a saturated y over weak and ordinary channels through the integer arithmetic (R-15 to
+R-18). The table keeps each finding, the fix
 that the specification now carries, and the test or run that covers it.
 
 .. list-table::
@@ -112,3 +116,41 @@ that the specification now carries, and the test or run that covers it.
      - high
      - A positive LLR means bit 0 (ln P(0)/P(1)), with a worked example in the interface specification.
      - soft output unit test and the top-level scoreboard, both from the model written to that rule
+   * - R-15
+     - 16-QAM, nvar = 0, H with 64 LSBs on the diagonal and 48 - 24j off it. The exponent gives an accurate
+       R and zt, but the weights round to 5, 1, 0 and 0, every path's metric is 0, and the lowest index
+       wins, so 4 of 4 symbols are wrong. Rayleigh H at 1/64 scale gives a symbol error rate of 36%
+       against 1.2% at full scale.
+     - medium
+     - None in this change, which is no regression (without the exponent the same tone is floored to
+       z = 0). Keeping the search in scaled units would fix it but needs about ten more metric bits through
+       every sorter key. The limit is stated in the algorithm specification and listed in the README's
+       known issues.
+     - preprocessor unit test (R^H R on weak tones); the limit is not tested
+   * - R-16
+     - QPSK, a root column of 8192 on every antenna and y saturated at 32767 + 32767j. The clamp bounds the
+       distance, but the root weight is 2^19, so even the nearest child's metric saturates and the four
+       root children are ordered by index.
+     - medium
+     - The clamp keeps the order for layers of ordinary gain (r_ii below about 2.8 for QPSK), which is
+       the case of a saturated y over an ordinary channel. The limit for strong layers is stated in the
+       specification and listed in the README's known issues.
+     - top test ``far_estimate`` (scaled identity of gain 1.0, every modulation, hard decisions against ML)
+   * - R-17
+     - 16-QAM, nvar = 400: a wrong parent's cancelled estimate lands at -1630 and is clamped to -1280, so
+       its PED falls from 2658 to 940 and the wrong path wins with 3 symbol errors, where ML and the
+       unclamped PED decide correctly.
+     - low
+     - None. The reviewer's 1,500 Rayleigh vectors gave 11.92% against 11.85% without the clamp, and the
+       accuracy runs on the final RTL measure the effect against the floating-point model, which has the
+       same clamp.
+     - ``make accuracy-ser`` and ``make accuracy-ml``
+   * - R-18
+     - Ambiguities: whether R_FLOOR applies to the stored or the tone's own R, whether the Q step uses the
+       scaled column, what the weight becomes at the largest exponent, and the R^H R bound for H = 0 with
+       nvar = 0, whose largest element is zero.
+     - low
+     - The specification now says that the floor applies to the stored (scaled) R, that Q uses the scaled
+       column, that the weight is zero at bexp = 15, and that the zero tone with zero noise is the one case
+       the relative bound cannot apply to.
+     - preprocessor unit test (zero channel, zero column, equal columns, zero noise)
