@@ -128,7 +128,7 @@ root's gain is therefore at least 1.0 (4096) for any nonzero H.
 3. ``r_diag[i]`` = usat(isqrt(dd_i), 18), LSB 2^-12.
 4. ``inv_r[i]`` = usat(floor(2^28 / r_diag[i]), 22), LSB 2^-16.
 5. For every j > i: num_ij = g_ij - sum over k < i of conj(r_ki) r_kj, and ``r_off(i,j)`` =
-   sat(rnd(num_ij inv_r[i], 28), 20), LSB 2^-12.
+   sat(rnd(num_ij inv_r[i], 28), 20), LSB 2^-12. When the floor applied, r_off(i,j) is zero instead.
 6. For every row r, with a_i the scaled column: t = (a_i[r] << 14) - sum over k < i of r_off(k,i) q_k[r], and q_i[r] =
    sat(rnd(t inv_r[i], 28), 16), LSB 2^-14. When the floor applied, q_i is zero instead.
 
@@ -143,8 +143,12 @@ the stored one, and its R^H R reproduces H^H H + sigma^2 I to within the roundin
 to its largest element.
 A zero column, two equal columns or zero noise therefore give a finite R and finite reciprocals. The stored
 diagonal is real and at least R_FLOOR = 2^-5, so the floor of the tone's own R is 2^-(5 + bexp), relative to
-the tone's largest element like the rest of the arithmetic. The one tone whose R^H R cannot meet a bound
-relative to its largest element is H = 0 with nvar = 0, where that element is zero and R is the floor alone.
+the tone's largest element like the rest of the arithmetic. A floored row keeps no r_off, because its num_ij
+are the rounding residue of a column that the earlier columns already span, and 1/R_FLOOR would amplify
+them. The one tone whose R^H R cannot meet a bound relative to its largest element is H = 0 with nvar = 0,
+where that element is zero and R is the floor alone. Note that ``inv_r`` keeps only 11 to 13 significant bits
+when the exponent brings r_diag near the top of its range, so a nearly rank-deficient tone with zero noise
+can lose its small pivot to that rounding.
 
 We use the Cholesky factor of the augmented Gram matrix and form Q1 by forward substitution, rather than
 Gram-Schmidt on the 2N x N augmented matrix, because R^H R then reproduces H^H H + sigma^2 I up to the
@@ -220,8 +224,9 @@ shift. An estimate exactly on a decision boundary goes to the higher level. The 
 beyond the outer levels, so it keeps the order of every level's distance on each axis, and the PED uses es
 too. Without it an estimate far outside the constellation (a saturated y over a channel of ordinary gain)
 saturates every child's metric, and the sorter would then order the children by index alone. The clamp
-bounds each axis's distance but not the weight, so on a strong layer (r_ii of about 2.8 or more for QPSK) a
-far estimate can still saturate the nearest child.
+bounds each axis's distance but not the weight, and the nearest child of a far estimate still costs up to
+2 r_ii^2 / a^2 per layer. Over ``N_ANT`` layers the path reaches ``MET_MAX`` once r_ii^2 / a^2 is 8 / ``N_ANT``
+or more, that is r_ii of 2.0 for QPSK and 4.5 for 16-QAM in the 4x4 build, and the order is then lost.
 
 **Overlapped windows.** On each axis the two 2-level windows containing k0 start at a_lo = min(max(k0-1, 0),
 M-2) and a_hi = min(k0, M-2), so they shift inward at the constellation edge (for QPSK both are {0, 1}).
