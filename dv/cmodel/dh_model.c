@@ -333,6 +333,8 @@ void dh_box(const dh_layer_param_t *param, dh_cplx_t e, dh_box_t *box) {
     window_ratio(es[ax], levels, start[ax][0], &mn[ax][0], &mx[ax][0]);
     window_ratio(es[ax], levels, start[ax][1], &mn[ax][1], &mx[ax][1]);
   }
+  box->es.re = es[0];
+  box->es.im = es[1];
 
   /* edge-ratio removal */
   for (wi = 0; wi < 2; wi++) {
@@ -399,11 +401,13 @@ void dh_box(const dh_layer_param_t *param, dh_cplx_t e, dh_box_t *box) {
   }
 }
 
-int64_t dh_ped(int64_t weight, dh_cplx_t e, dh_cplx_t sym) {
-  int64_t di = dh_sat(e.re - 256 * sym.re, 16);
-  int64_t dq = dh_sat(e.im - 256 * sym.im, 16);
-  int64_t dist = di * di + dq * dq;
-  return dh_rnd(weight * dh_rnd(dist, 10), 8);
+/* Weighted per axis on the clamped estimate */
+int64_t dh_ped(int64_t weight, dh_cplx_t es, dh_cplx_t sym) {
+  int64_t di = es.re - 256 * sym.re;
+  int64_t dq = es.im - 256 * sym.im;
+  int64_t ped_i = dh_rnd(weight * dh_rnd(di * di, 10), 8);
+  int64_t ped_q = dh_rnd(weight * dh_rnd(dq * dq, 10), 8);
+  return ped_i + ped_q;
 }
 
 /* Children of one survivor; an invalid survivor has no children */
@@ -430,7 +434,7 @@ void dh_child_gen(const dh_layer_param_t *param, int layer, int rank, const dh_s
       sym.im = 2 * (box.lo[1] + qo) - (levels - 1);
       children->valid[slot] = 1;
       children->sym[slot] = sym;
-      children->metric[slot] = min64(DH_MET_MAX, surv->metric + dh_ped(param->weight, e, sym));
+      children->metric[slot] = min64(DH_MET_MAX, surv->metric + dh_ped(param->weight, box.es, sym));
     }
   }
 }

@@ -124,6 +124,7 @@ typedef struct {
 
 /* Box of one survivor in level indices, before and after dynamic sizing */
 typedef struct {
+  dh_cplx_t es;     /* slicer's clamped estimate */
   int k0[2];        /* sliced level, I then Q */
   int keep[2][2];   /* cluster (I window, Q window) kept, 0 lower and 1 upper window */
   int fallback;     /* all four clusters were removed */
@@ -153,7 +154,7 @@ void dh_rotate(const dh_rec_t *rec, const dh_cplx_t y[DH_N_ANT], const dh_cfg_t 
                dh_layer_param_t param[DH_N_ANT], dh_so_param_t *so);
 dh_cplx_t dh_estimate(const dh_layer_param_t *param, int layer, const dh_surv_t *surv);
 void dh_box(const dh_layer_param_t *param, dh_cplx_t e, dh_box_t *box);
-int64_t dh_ped(int64_t weight, dh_cplx_t e, dh_cplx_t sym);
+int64_t dh_ped(int64_t weight, dh_cplx_t es, dh_cplx_t sym);
 void dh_child_gen(const dh_layer_param_t *param, int layer, int rank, const dh_surv_t *surv,
                   dh_children_t *children);
 void dh_layer(const dh_layer_param_t *param, int layer, const dh_list_t *in, dh_list_t *out);

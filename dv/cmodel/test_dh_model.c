@@ -205,6 +205,14 @@ static void test_clusters(void) {
   check_box("QPSK shrink", DH_MOD_QPSK, 65535, 1872, 100, -100, 0, 1, 0, 1);
   /* far outside the constellation */
   check_box("256 far out", DH_MOD_256QAM, 4096, 1872, 100000, -100000, 14, 15, 0, 1);
+  {
+    dh_layer_param_t p = plain_param(DH_MOD_256QAM, 4096, 0, 0);
+    dh_box_t box;
+    dh_box(&p, cplx(100000, -100000), &box);
+    check_cplx("256 far out es", box.es, 4352, -4352);
+    dh_box(&p, cplx(-300, 4351), &box);
+    check_cplx("256 inside es", box.es, -300, 4351);
+  }
 }
 
 static void test_ped(void) {
@@ -212,10 +220,14 @@ static void test_ped(void) {
   dh_children_t ch;
   dh_surv_t root;
 
-  check("ped basic", dh_ped(65536, cplx(356, 0), cplx(1, 1)), 18944);
-  /* rnd(2560, 10) = 3 (2.5 up), then rnd(384 3, 8) = 5 (4.5 up) */
-  check("ped halves", dh_ped(384, cplx(304, 272), cplx(1, 1)), 5);
-  check("ped dI saturates", dh_ped(1, cplx(40000, 0), cplx(-15, 1)), 4096);
+  /* dI = 100 gives rnd(10000, 10) = 10, dQ = -256 gives 64 */
+  check("ped basic", dh_ped(65536, cplx(356, 0), cplx(1, 1)), 2560 + 16384);
+  /* per axis rnd(3136, 10) = 3, then rnd(384 3, 8) = 5 (4.5 up); the joint sum would give 9 */
+  check("ped per axis halves", dh_ped(384, cplx(312, -312), cplx(1, -1)), 10);
+  /* largest square: dI = 2 M 256 at 256-QAM, rnd(2^26, 10) = 2^16 */
+  check("ped largest dI", dh_ped(1, cplx(4352, 0), cplx(-15, 1)), 256);
+  check("ped largest weight", dh_ped((1 << 24) - 1, cplx(4352, -4352), cplx(-15, 15)),
+        2 * (((int64_t)1 << 32) - 256));
   check("ped zero", dh_ped(12345, cplx(768, -256), cplx(3, -1)), 0);
 
   /* children of the root: QPSK at e = (1.414, -1.414) in grid units, weight 0.5 */
@@ -238,6 +250,17 @@ static void test_ped(void) {
   check("child slot 1 metric", ch.metric[1], 2816);
   check("child slot 4 metric", ch.metric[4], 95488);
   check("child slot 5 metric", ch.metric[5], 49152);
+
+  /* 16-QAM far outside: es = (1280, 1280), so the corner is nearest and no metric saturates */
+  p = plain_param(DH_MOD_16QAM, 4096, 100000, 100000);
+  dh_child_gen(&p, DH_N_ANT - 1, 0, &root, &ch);
+  check_cplx("far slot 5 sym", ch.sym[5], 3, 3);
+  check("far slot 0 metric", ch.metric[0], 2 * 262144);
+  check("far slot 1 metric", ch.metric[1], 65536 + 262144);
+  check("far slot 4 metric", ch.metric[4], 262144 + 65536);
+  check("far slot 5 metric", ch.metric[5], 2 * 65536);
+  p = plain_param(DH_MOD_QPSK, 4096, 362, -362);
+  p.weight = 32768;
 
   /* parent metric saturates at MET_MAX */
   root.metric = DH_MET_MAX - 5;
@@ -669,8 +692,10 @@ static void test_detect(void) {
     check(label, llr.keep[8 * s] + llr.keep[8 * s + 1] + llr.keep[8 * s + 2], 2);
   }
 
-  /* saturated y far outside 16-QAM: every metric saturates at MET_MAX, so the index keeps the first
-     children, and in layer 0 the correction makes (3, 3) the best path, 13 LSB below (1, 3) */
+  /* saturated y far outside 16-QAM: es is clamped to (1280, 1280), so the corner (3, 3) costs 6557 per
+     layer, (3, 1) and (1, 3) cost 32785 and (1, 1) 52456. The final list holds the all-corner path, the
+     Q and I alternatives of layer 0 and the Q alternative of layer 1, 2460 LSB above, so those lanes
+     carry 31 and every other lane the clip value with the corner's sign */
   for (i = 0; i < DH_N_ANT; i++) {
     y[i] = cplx(32767, 32767);
     cfg.modulation[i] = DH_MOD_16QAM;
@@ -683,11 +708,11 @@ static void test_detect(void) {
     snprintf(label, sizeof(label), "far stream %d lane 0", s);
     check(label, llr.llr[8 * s], -7);
     snprintf(label, sizeof(label), "far stream %d lane 1", s);
-    check(label, llr.llr[8 * s + 1], s == 0 ? 2 : -7);
+    check(label, llr.llr[8 * s + 1], s == 0 ? 31 : 7);
     snprintf(label, sizeof(label), "far stream %d lane 2", s);
     check(label, llr.llr[8 * s + 2], -7);
     snprintf(label, sizeof(label), "far stream %d lane 3", s);
-    check(label, llr.llr[8 * s + 3], s == 0 ? 2 : -7);
+    check(label, llr.llr[8 * s + 3], s <= 1 ? 31 : 7);
   }
 
   /* noiseless transmission of known 16-QAM points, every magnitude saturates at 31 */
