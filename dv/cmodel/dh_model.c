@@ -117,8 +117,37 @@ static dh_cplx_t conj_mul(dh_cplx_t a, dh_cplx_t b) {
 
 static int tri_index(int i, int j) { return j * (j - 1) / 2 + i; }
 
+static int bit_length(int64_t x) {
+  int n = 0;
+  while (x > 0) {
+    n++;
+    x >>= 1;
+  }
+  return n;
+}
+
+int dh_block_exponent(const dh_cplx_t h[DH_N_ANT][DH_N_ANT], int64_t nvar) {
+  int64_t amax = 0;
+  int sh, sn, r, c;
+  for (c = 0; c < DH_N_ANT; c++) {
+    for (r = 0; r < DH_N_ANT; r++) {
+      amax = max64(amax, h[c][r].re < 0 ? -h[c][r].re : h[c][r].re);
+      amax = max64(amax, h[c][r].im < 0 ? -h[c][r].im : h[c][r].im);
+    }
+  }
+  sh = amax > 0 ? 15 - bit_length(amax) : DH_EXP_MAX;
+  if (sh < 0) {
+    sh = 0;
+  }
+  sn = nvar > 0 ? (16 - bit_length(nvar)) / 2 : DH_EXP_MAX;
+  return sh < sn ? sh : sn;
+}
+
 /* Channel preprocessing, h indexed [column][row] */
-void dh_preproc(const dh_cplx_t h[DH_N_ANT][DH_N_ANT], int64_t nvar, dh_rec_t *rec) {
+void dh_preproc(const dh_cplx_t h_in[DH_N_ANT][DH_N_ANT], int64_t nvar_in, dh_rec_t *rec) {
+  dh_cplx_t h[DH_N_ANT][DH_N_ANT];
+  int64_t nvar;
+  int bexp;
   int64_t energy[DH_N_ANT];
   int64_t largest = 0;
   dh_cplx_t gram[DH_N_ANT][DH_N_ANT];
@@ -130,6 +159,16 @@ void dh_preproc(const dh_cplx_t h[DH_N_ANT][DH_N_ANT], int64_t nvar, dh_rec_t *r
   memset(gram, 0, sizeof(gram));
   memset(roff, 0, sizeof(roff));
   memset(q, 0, sizeof(q));
+
+  /* block exponent */
+  bexp = dh_block_exponent(h_in, nvar_in);
+  for (c = 0; c < DH_N_ANT; c++) {
+    for (r = 0; r < DH_N_ANT; r++) {
+      h[c][r].re = h_in[c][r].re * ((int64_t)1 << bexp);
+      h[c][r].im = h_in[c][r].im * ((int64_t)1 << bexp);
+    }
+  }
+  nvar = nvar_in << (2 * bexp);
 
   /* column energies */
   for (c = 0; c < DH_N_ANT; c++) {
@@ -215,9 +254,10 @@ void dh_preproc(const dh_cplx_t h[DH_N_ANT][DH_N_ANT], int64_t nvar, dh_rec_t *r
     }
   }
 
-  /* noise */
-  rec->nvar = nvar;
-  rec->inv_nvar = nvar == 0 ? DH_INVN_MAX : dh_usat(dh_div((int64_t)1 << 22, nvar), 23);
+  /* noise of the unscaled input */
+  rec->nvar = nvar_in;
+  rec->inv_nvar = nvar_in == 0 ? DH_INVN_MAX : dh_usat(dh_div((int64_t)1 << 22, nvar_in), 23);
+  rec->bexp = bexp;
 }
 
 /* Rotation and per-layer parameters */
@@ -252,8 +292,8 @@ void dh_rotate(const dh_rec_t *rec_in, const dh_cplx_t y[DH_N_ANT], const dh_cfg
     }
     z.re = dh_sat(dh_rnd(acc.re, 14), 20);
     z.im = dh_sat(dh_rnd(acc.im, 14), 20);
-    zt.re = mul_rnd_sat(z.re, rec->inv_r[i], 16, 24);
-    zt.im = mul_rnd_sat(z.im, rec->inv_r[i], 16, 24);
+    zt.re = mul_rnd_sat(z.re, rec->inv_r[i], 16 - rec->bexp, 24);
+    zt.im = mul_rnd_sat(z.im, rec->inv_r[i], 16 - rec->bexp, 24);
     p->ztg.re = mul_rnd_sat(zt.re, dh_ka[lmod[i]], 16, 24);
     p->ztg.im = mul_rnd_sat(zt.im, dh_ka[lmod[i]], 16, 24);
 
@@ -267,7 +307,7 @@ void dh_rotate(const dh_rec_t *rec_in, const dh_cplx_t y[DH_N_ANT], const dh_cfg
       p->rhog[j - i - 1].im = mul_rnd_sat(rho.im, dh_kr[lmod[i]][lmod[j]], 14, 24);
     }
 
-    p->weight = dh_usat(dh_rnd(rec->r_diag[i] * rec->r_diag[i] * dh_ia2[lmod[i]], 28), 24);
+    p->weight = dh_usat(dh_rnd(rec->r_diag[i] * rec->r_diag[i] * dh_ia2[lmod[i]], 28 + 2 * rec->bexp), 24);
     p->k = cfg->k;
     p->t1 = cfg->t1;
     p->t2 = cfg->t2;

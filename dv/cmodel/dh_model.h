@@ -28,6 +28,7 @@ extern "C" {
 #define DH_MET_MAX ((1 << 20) - 1)
 #define DH_FLOOR2 (1 << 14)
 #define DH_INVN_MAX ((1 << 23) - 1)
+#define DH_EXP_MAX 15
 
 /* Modulation codes */
 #define DH_MOD_QPSK 0
@@ -66,6 +67,7 @@ typedef struct {
   int64_t gain[DH_N_ANT];
   int64_t nvar;
   int64_t inv_nvar;
+  int bexp; /* r_diag, inv_r and r_off belong to the channel scaled by 2^bexp */
 } dh_rec_t;
 
 /* Configuration snapshot */
@@ -149,6 +151,7 @@ extern const int64_t dh_ia2[4];
 extern const int64_t dh_kr[4][4];
 
 /* Units */
+int dh_block_exponent(const dh_cplx_t h[DH_N_ANT][DH_N_ANT], int64_t nvar);
 void dh_preproc(const dh_cplx_t h[DH_N_ANT][DH_N_ANT], int64_t nvar, dh_rec_t *rec);
 void dh_rotate(const dh_rec_t *rec, const dh_cplx_t y[DH_N_ANT], const dh_cfg_t *cfg, int err,
                dh_layer_param_t param[DH_N_ANT], dh_so_param_t *so);

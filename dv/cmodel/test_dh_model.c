@@ -503,16 +503,17 @@ static void test_preproc(void) {
   dh_rec_t rec;
   int i, r, top = DH_N_ANT - 1;
 
-  /* identity, zero noise */
+  /* identity, zero noise: 4096 has 13 bits, so bexp = 2 and R is stored at 4.0 */
   memset(h, 0, sizeof(h));
   for (i = 0; i < DH_N_ANT; i++) {
     h[i][i] = cplx(4096, 0);
   }
   dh_preproc((const dh_cplx_t(*)[DH_N_ANT])h, 0, &rec);
+  check("identity bexp", rec.bexp, 2);
   for (i = 0; i < DH_N_ANT; i++) {
     check("identity perm", rec.perm[i], i);
-    check("identity r_diag", rec.r_diag[i], 4096);
-    check("identity inv_r", rec.inv_r[i], 65536);
+    check("identity r_diag", rec.r_diag[i], 16384);
+    check("identity inv_r", rec.inv_r[i], 16384);
     check("identity gain", rec.gain[i], 4096);
     for (r = 0; r < DH_N_ANT; r++) {
       check_cplx("identity qh", rec.qh[i][r], r == i ? 16384 : 0, 0);
@@ -521,7 +522,8 @@ static void test_preproc(void) {
   check("zero noise inv_nvar", rec.inv_nvar, (1 << 23) - 1);
   check("zero noise nvar", rec.nvar, 0);
 
-  /* zero column on stream 1, and stream 0 at 0.5: the zero column takes layer 0 */
+  /* zero column on stream 1, and stream 0 at 0.5: the zero column takes layer 0, and with two streams
+     the largest component is 2048, so bexp is 3 instead of 2 */
   h[1][1] = cplx(0, 0);
   h[0][0] = cplx(0, 2048);
   dh_preproc((const dh_cplx_t(*)[DH_N_ANT])h, 0, &rec);
@@ -532,8 +534,9 @@ static void test_preproc(void) {
   check("zero column r_diag", rec.r_diag[0], 128);
   check("zero column inv_r", rec.inv_r[0], 2097152);
   check_cplx("zero column q", rec.qh[0][1], 0, 0);
-  check("half column r_diag", rec.r_diag[1], 2048);
-  check("half column inv_r", rec.inv_r[1], 131072);
+  check("zero column bexp", rec.bexp, DH_N_ANT == 2 ? 3 : 2);
+  check("half column r_diag", rec.r_diag[1], DH_N_ANT == 2 ? 16384 : 8192);
+  check("half column inv_r", rec.inv_r[1], DH_N_ANT == 2 ? 16384 : 32768);
   check_cplx("half column qh", rec.qh[1][0], 0, -16384);
 
   /* all-zero channel: every diagonal floored and every gain zero */
@@ -544,8 +547,10 @@ static void test_preproc(void) {
     check("zero H gain", rec.gain[i], 0);
     check("zero H perm", rec.perm[i], i);
   }
+  check("zero H bexp", rec.bexp, DH_EXP_MAX);
 
-  /* two equal columns: the second is floored and its Q column zeroed */
+  /* two equal columns: the second is floored and its Q column zeroed. With two streams bexp is 3, and
+     the residue 2^29 - 23170^2 = 22012 of the rounded r_off stays above the floor */
   memset(h, 0, sizeof(h));
   for (i = 0; i < DH_N_ANT; i++) {
     h[i][i] = cplx(4096, 0);
@@ -557,39 +562,77 @@ static void test_preproc(void) {
   dh_preproc((const dh_cplx_t(*)[DH_N_ANT])h, 0, &rec);
   check("equal columns perm 0", rec.perm[0], 0);
   check("equal columns perm 1", rec.perm[1], 1);
-  check("equal columns r_diag 0", rec.r_diag[0], 2896);
-  check("equal columns r_diag 1", rec.r_diag[1], 128);
-  check_cplx("equal columns q1", rec.qh[1][0], 0, 0);
-  check_cplx("equal columns q1 row 1", rec.qh[1][1], 0, 0);
+  check("equal columns r_diag 0", rec.r_diag[0], DH_N_ANT == 2 ? 23170 : 11585);
+  check("equal columns r_diag 1", rec.r_diag[1], DH_N_ANT == 2 ? 148 : 128);
+  if (DH_N_ANT > 2) {
+    check_cplx("equal columns q1", rec.qh[1][0], 0, 0);
+    check_cplx("equal columns q1 row 1", rec.qh[1][1], 0, 0);
+  }
 
-  /* coupled block with noise 0.1 (1638), values from a separate integer computation */
+  /* coupled block with noise 0.1 (1638), values from a separate integer computation. nvar has 11 bits,
+     so bexp = 2 for every size */
   coupled_channel(h);
   dh_preproc((const dh_cplx_t(*)[DH_N_ANT])h, 1638, &rec);
   check("coupled perm 0", rec.perm[0], 0);
   check("coupled perm root", rec.perm[top], 1);
   for (i = 1; i < top; i++) {
     check("coupled perm middle", rec.perm[i], i + 1);
-    check("coupled middle r_diag", rec.r_diag[i], 4295);
-    check("coupled middle inv_r", rec.inv_r[i], 62499);
+    check("coupled middle r_diag", rec.r_diag[i], 17183);
+    check("coupled middle inv_r", rec.inv_r[i], 15622);
     check("coupled middle gain", rec.gain[i], 3640);
-    check_cplx("coupled middle qh", rec.qh[i][i + 1], 15625, 0);
+    check_cplx("coupled middle qh", rec.qh[i][i + 1], 15622, 0);
   }
   check("coupled gain 0", rec.gain[0], 1422);
   check("coupled gain root", rec.gain[top], 5233);
-  check("coupled r_diag 0", rec.r_diag[0], 2868);
-  check("coupled inv_r 0", rec.inv_r[0], 93596);
-  check("coupled r_diag root", rec.r_diag[top], 3665);
-  check("coupled inv_r root", rec.inv_r[top], 73242);
-  check_cplx("coupled r_off(0,root)", rec.r_off[top * (top - 1) / 2], -548, -3473);
-  check_cplx("coupled qh[0][0]", rec.qh[0][0], 11700, -5850);
-  check_cplx("coupled qh[0][1]", rec.qh[0][1], -5850, -2925);
-  check_cplx("coupled qh[root][0]", rec.qh[top][0], 784, -2806);
-  check_cplx("coupled qh[root][1]", rec.qh[top][1], 10086, -8627);
+  check("coupled bexp", rec.bexp, 2);
+  check("coupled r_diag 0", rec.r_diag[0], 11475);
+  check("coupled inv_r 0", rec.inv_r[0], 23393);
+  check("coupled r_diag root", rec.r_diag[top], 14661);
+  check("coupled inv_r root", rec.inv_r[top], 18309);
+  check_cplx("coupled r_off(0,root)", rec.r_off[top * (top - 1) / 2], -2193, -13890);
+  check_cplx("coupled qh[0][0]", rec.qh[0][0], 11697, -5848);
+  check_cplx("coupled qh[0][1]", rec.qh[0][1], -5848, -2924);
+  check_cplx("coupled qh[root][0]", rec.qh[top][0], 787, -2802);
+  check_cplx("coupled qh[root][1]", rec.qh[top][1], 10087, -8629);
   check("coupled inv_nvar", rec.inv_nvar, 2560);
   check("coupled nvar", rec.nvar, 1638);
   for (i = 1; i < top; i++) {
     check_cplx("coupled r_off(0,middle)", rec.r_off[i * (i - 1) / 2], 0, 0);
   }
+}
+
+static void check_bexp(const char *name, int64_t amax_re, int64_t amax_im, int64_t nvar, int expected) {
+  dh_cplx_t h[DH_N_ANT][DH_N_ANT];
+  memset(h, 0, sizeof(h));
+  h[0][0] = cplx(1, -1);
+  h[DH_N_ANT - 1][1] = cplx(amax_re, amax_im);
+  check(name, dh_block_exponent((const dh_cplx_t(*)[DH_N_ANT])h, nvar), expected);
+}
+
+static void test_block_exponent(void) {
+  dh_cplx_t h[DH_N_ANT][DH_N_ANT];
+  dh_rec_t rec;
+  /* the worked example: 5 has 3 bits and 40 has 6, min(12, 5) */
+  check_bexp("bexp example", 5, 0, 40, 5);
+  check_bexp("bexp imaginary part", 3, -5, 40, 5);
+  check_bexp("bexp -32768", -32768, 0, 0, 0);
+  check_bexp("bexp 16384", 0, 16384, 0, 0);
+  check_bexp("bexp 16383", -16383, 0, 0, 1);
+  check_bexp("bexp 32767", 32767, 32767, 65535, 0);
+  check_bexp("bexp one LSB", 1, 0, 0, 14);
+  check_bexp("bexp nvar 1", 0, 0, 1, 7);
+  check_bexp("bexp nvar 3", 0, 0, 3, 7);
+  check_bexp("bexp nvar 4", 0, 0, 4, 6);
+  check_bexp("bexp nvar 65535", 1, 0, 65535, 0);
+  check_bexp("bexp nvar 255", 1, 0, 255, 4);
+  memset(h, 0, sizeof(h));
+  check("bexp zero", dh_block_exponent((const dh_cplx_t(*)[DH_N_ANT])h, 0), DH_EXP_MAX);
+  /* the record keeps the unscaled noise */
+  h[0][0] = cplx(5, 0);
+  dh_preproc((const dh_cplx_t(*)[DH_N_ANT])h, 40, &rec);
+  check("example record bexp", rec.bexp, 5);
+  check("example record nvar", rec.nvar, 40);
+  check("example record inv_nvar", rec.inv_nvar, 104857);
 }
 
 static void test_rotate(void) {
@@ -612,19 +655,19 @@ static void test_rotate(void) {
   cfg.modulation[0] = DH_MOD_16QAM;
   cfg.k = 7;
   cfg.clip = 11;
-  /* with noise the diagonal is 4295 and q 15625: z = rnd(15625 4096, 14) = 3906 */
+  /* bexp = 2, so the diagonal is 17183 and q 15622: z = rnd(15622 4096, 14) = (3906, -3905) */
   dh_rotate(&rec, y, &cfg, DH_ERR_NONE, param, &so);
   check("rotate k", param[0].k, 7);
   check("rotate t1", param[0].t1, 3277);
   check("rotate modulation 0", param[0].modulation, DH_MOD_16QAM);
   check("rotate modulation 1", param[1].modulation, DH_MOD_QPSK);
   check("rotate gain", param[1].gain, 4096);
-  /* zt = rnd(3906 62499, 16) = 3725, ztg = rnd(3725 12953, 16) = 736 and rnd(3725 5793, 16) = 329 */
+  /* zt = rnd(3906 15622, 14) = 3724, ztg = rnd(3724 12953, 16) = 736 and rnd(3724 5793, 16) = 329 */
   check_cplx("rotate ztg 16-QAM", param[0].ztg, 736, -736);
   check_cplx("rotate ztg QPSK", param[1].ztg, 329, -329);
-  /* weight = rnd(4295^2 ia2, 28) */
-  check("rotate weight 16-QAM", param[0].weight, 7206);
-  check("rotate weight QPSK", param[1].weight, 36029);
+  /* weight = rnd(17183^2 ia2, 32) */
+  check("rotate weight 16-QAM", param[0].weight, 7208);
+  check("rotate weight QPSK", param[1].weight, 36042);
   check("rotate corr 16-QAM", so.corr[0], 2621);
   check("rotate corr QPSK", so.corr[1], 13104);
   check("rotate so inv_nvar", so.inv_nvar, 2560);
@@ -644,14 +687,46 @@ static void test_rotate(void) {
   cfg.modulation[0] = DH_MOD_16QAM;
   cfg.modulation[1] = DH_MOD_64QAM;
   dh_rotate(&rec, y, &cfg, DH_ERR_NONE, param, &so);
-  check_cplx("coupled ztg 0", param[0].ztg, 328, -403);
-  check_cplx("coupled ztg root", param[top].ztg, -850, 733);
-  check("coupled weight 0", param[0].weight, 3213);
+  check_cplx("coupled ztg 0", param[0].ztg, 327, -403);
+  check_cplx("coupled ztg root", param[top].ztg, -850, 734);
+  check("coupled weight 0", param[0].weight, 3215);
   check("coupled weight root", param[top].weight, 1249);
   check("coupled corr 0", so.corr[0], 2621);
   check("coupled corr root", so.corr[top], 624);
-  check_cplx("coupled rhog(0,root)", param[0].rhog[top - 1], -382, -2420);
+  check_cplx("coupled rhog(0,root)", param[0].rhog[top - 1], -382, -2419);
   check("coupled root modulation", param[top].modulation, DH_MOD_64QAM);
+
+  /* weak identity at 0.25 (bexp 4): zt and weight are those of the unscaled channel */
+  memset(h, 0, sizeof(h));
+  for (i = 0; i < DH_N_ANT; i++) {
+    h[i][i] = cplx(1024, 0);
+    y[i] = cplx(1024, -1024);
+    cfg.modulation[i] = DH_MOD_QPSK;
+  }
+  dh_preproc((const dh_cplx_t(*)[DH_N_ANT])h, 0, &rec);
+  check("weak bexp", rec.bexp, 4);
+  check("weak r_diag", rec.r_diag[0], 16384);
+  dh_rotate(&rec, y, &cfg, DH_ERR_NONE, param, &so);
+  /* z = 1024, zt = rnd(1024 16384, 12) = 4096, ztg = rnd(4096 5793, 16) = 362 */
+  check_cplx("weak ztg", param[0].ztg, 362, -362);
+  /* weight = rnd(2^28 2^19, 36) = 2048, that is 0.25^2 / 2 */
+  check("weak weight", param[top].weight, 2048);
+
+  /* smallest input (bexp 14, shift 2): zt = rnd(z inv_r, 2) */
+  memset(h, 0, sizeof(h));
+  for (i = 0; i < DH_N_ANT; i++) {
+    h[i][i] = cplx(0, 1);
+    y[i] = cplx(0, 0);
+  }
+  y[0] = cplx(3, 0);
+  dh_preproc((const dh_cplx_t(*)[DH_N_ANT])h, 0, &rec);
+  check("smallest bexp", rec.bexp, 14);
+  check("smallest r_diag", rec.r_diag[0], 16384);
+  check_cplx("smallest qh", rec.qh[0][0], 0, -16384);
+  dh_rotate(&rec, y, &cfg, DH_ERR_NONE, param, &so);
+  /* x = 3 / j: z = -3j, zt = rnd(-3j 16384, 2) = -12288j, ztg = rnd(-12288j 5793, 16) = -1086j */
+  check_cplx("smallest ztg", param[0].ztg, 0, -1086);
+  check("smallest weight", param[0].weight, 0);
 
   /* an error code uses the all-zero record */
   dh_rotate(&rec, y, &cfg, DH_ERR_TONE, param, &so);
@@ -929,6 +1004,7 @@ int main(void) {
   test_estimate();
   test_selection();
   test_soft_output();
+  test_block_exponent();
   test_preproc();
   test_rotate();
   test_detect();
