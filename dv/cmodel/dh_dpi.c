@@ -27,9 +27,10 @@
 #define RANK_W 4
 #define ERR_W 2
 #define MOD_W 2
+#define BEXP_W 4
 
 #define REC_W                                                                                    \
-  (INVN_W + NVAR_W + DH_N_ANT * GAIN_W + DH_N_OFF * 2 * RO_W + DH_N_ANT * INVR_W +              \
+  (BEXP_W + INVN_W + NVAR_W + DH_N_ANT * GAIN_W + DH_N_OFF * 2 * RO_W + DH_N_ANT * INVR_W +     \
    DH_N_ANT * RD_W + DH_N_ANT * DH_N_ANT * 2 * Q_W + DH_N_ANT * ANT_W)
 #define CFG_W (DH_N_ANT * MOD_W + KREG_W + 3 * THR_W + CLIP_W)
 #define LAYER_PARAM_W \
@@ -162,6 +163,7 @@ static void pack_rec(svBitVecVal *v, const dh_rec_t *rec) {
   }
   put(&c, NVAR_W, rec->nvar);
   put(&c, INVN_W, rec->inv_nvar);
+  put(&c, BEXP_W, rec->bexp);
 }
 
 static void unpack_rec(const svBitVecVal *v, dh_rec_t *rec) {
@@ -190,6 +192,7 @@ static void unpack_rec(const svBitVecVal *v, dh_rec_t *rec) {
   }
   rec->nvar = (int64_t)get_u(&c, NVAR_W);
   rec->inv_nvar = (int64_t)get_u(&c, INVN_W);
+  rec->bexp = (int)get_u(&c, BEXP_W);
 }
 
 /* dh_cfg_t */

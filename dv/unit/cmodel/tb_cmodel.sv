@@ -83,24 +83,25 @@ module tb_cmodel;
     check("perm root", rec.perm[TOP], 1);
     check("gain 0", rec.gain[0], 1422);
     check("gain root", rec.gain[TOP], 5233);
-    check("r_diag 0", rec.r_diag[0], 2868);
-    check("r_diag root", rec.r_diag[TOP], 3665);
-    check("inv_r 0", rec.inv_r[0], 93596);
-    check("inv_r root", rec.inv_r[TOP], 73242);
-    check("r_off re", rec.r_off[tri_index(0, TOP)].re, -548);
-    check("r_off im", rec.r_off[tri_index(0, TOP)].im, -3473);
-    check("qh[0][0] re", rec.qh[0][0].re, 11700);
-    check("qh[0][0] im", rec.qh[0][0].im, -5850);
-    check("qh[0][1] re", rec.qh[0][1].re, -5850);
-    check("qh[0][1] im", rec.qh[0][1].im, -2925);
-    check("qh[root][0] re", rec.qh[TOP][0].re, 784);
-    check("qh[root][1] im", rec.qh[TOP][1].im, -8627);
+    check("r_diag 0", rec.r_diag[0], 11475);
+    check("r_diag root", rec.r_diag[TOP], 14661);
+    check("inv_r 0", rec.inv_r[0], 23393);
+    check("inv_r root", rec.inv_r[TOP], 18309);
+    check("r_off re", rec.r_off[tri_index(0, TOP)].re, -2193);
+    check("r_off im", rec.r_off[tri_index(0, TOP)].im, -13890);
+    check("qh[0][0] re", rec.qh[0][0].re, 11697);
+    check("qh[0][0] im", rec.qh[0][0].im, -5848);
+    check("qh[0][1] re", rec.qh[0][1].re, -5848);
+    check("qh[0][1] im", rec.qh[0][1].im, -2924);
+    check("qh[root][0] re", rec.qh[TOP][0].re, 787);
+    check("qh[root][1] im", rec.qh[TOP][1].im, -8629);
     check("nvar", rec.nvar, 1638);
     check("inv_nvar", rec.inv_nvar, 2560);
+    check("bexp", rec.bexp, 2);
     for (int i = 1; i < TOP; i++) begin
       check("middle perm", rec.perm[i], i + 1);
-      check("middle r_diag", rec.r_diag[i], 4295);
-      check("middle qh", rec.qh[i][i+1].re, 15625);
+      check("middle r_diag", rec.r_diag[i], 17183);
+      check("middle qh", rec.qh[i][i+1].re, 15622);
     end
   endtask
 
@@ -143,6 +144,19 @@ module tb_cmodel;
     check("so clip", so.clip, 9);
     check("so inv_nvar", so.inv_nvar, INVN_MAX);
 
+    // the same channel stored with bexp 2 gives the same parameters
+    for (int i = 0; i < N_ANT; i++) begin
+      rec.r_diag[i] = 18'd16384;
+      rec.inv_r[i] = 22'd16384;
+    end
+    rec.bexp = BEXP_W'(2);
+    dh_dpi_rotate(rec, y, cfg, 0, param, so);
+    for (int i = 0; i < N_ANT; i++) begin
+      check("bexp ztg re", param[i].ztg.re, 362);
+      check("bexp ztg im", param[i].ztg.im, -362);
+      check("bexp weight", param[i].weight, 32768);
+    end
+
     // coupled channel, layer 0 16-QAM and root 64-QAM
     dh_dpi_preproc(coupled_channel(), 1638, rec_bits);
     y = '0;
@@ -151,13 +165,13 @@ module tb_cmodel;
     cfg.modulation[0] = DH_MOD_16QAM;
     cfg.modulation[1] = DH_MOD_64QAM;
     dh_dpi_rotate(rec_bits, y, cfg, 0, param, so);
-    check("coupled ztg 0 re", param[0].ztg.re, 328);
+    check("coupled ztg 0 re", param[0].ztg.re, 327);
     check("coupled ztg 0 im", param[0].ztg.im, -403);
     check("coupled ztg root re", param[TOP].ztg.re, -850);
-    check("coupled ztg root im", param[TOP].ztg.im, 733);
+    check("coupled ztg root im", param[TOP].ztg.im, 734);
     check("coupled rhog re", param[0].rhog[TOP-1].re, -382);
-    check("coupled rhog im", param[0].rhog[TOP-1].im, -2420);
-    check("coupled weight 0", param[0].weight, 3213);
+    check("coupled rhog im", param[0].rhog[TOP-1].im, -2419);
+    check("coupled weight 0", param[0].weight, 3215);
     check("coupled weight root", param[TOP].weight, 1249);
     check("coupled corr 0", so.corr[0], 2621);
     check("coupled corr root", so.corr[TOP], 624);
