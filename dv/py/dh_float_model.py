@@ -9,10 +9,28 @@ divided by their LSB weights, so the model runs the configuration the hardware r
 """
 import numpy as np
 
-from dh_channel import grid_factor, levels
+from dh_channel import IQ_FRAC, NVAR_FRAC, grid_factor, levels
 
 FLOOR2 = 2.0**-10
+EXP_MAX = 15
 DEFAULT_CONFIG = {"k": 12, "t1": 3277, "t2": 4915, "tb": 1872, "clip": 31}
+
+
+def bit_length(x):
+    """Bits of the integer part of x, 0 for x below 1."""
+    _, exponent = np.frexp(np.floor(x))
+    return np.where(x >= 1, exponent, 0)
+
+
+def block_exponent(h, nvar):
+    """Per-vector block exponent of the input's integer codes. h [vector, row, column], nvar [vector]."""
+    amax = np.max(np.maximum(np.abs(h.real), np.abs(h.imag)), axis=(1, 2)) * 2.0**IQ_FRAC
+    noise = nvar * 2.0**NVAR_FRAC
+    amax_bits = bit_length(amax)
+    noise_bits = bit_length(noise)
+    shift_h = np.where(amax_bits > 0, np.maximum(15 - amax_bits, 0), EXP_MAX)
+    shift_n = np.where(noise_bits > 0, (16 - noise_bits) // 2, EXP_MAX)
+    return np.minimum(shift_h, shift_n)
 
 
 def preprocess(h, nvar):
@@ -22,6 +40,9 @@ def preprocess(h, nvar):
     real diagonal, q [vector, row, layer].
     """
     vectors, n_ant, _ = h.shape
+    # The block exponent cancels everywhere except at the diagonal floor, which the hardware applies to
+    # the channel scaled by 2^bexp, so the floor of the unscaled channel is 2^-10 4^-bexp.
+    floor2 = FLOOR2 * 4.0 ** -block_exponent(h, nvar)
     element = np.abs(h) ** 2
     energy = element.sum(axis=1)
     largest = element.max(axis=(1, 2))
@@ -35,8 +56,8 @@ def preprocess(h, nvar):
     q = np.zeros((vectors, n_ant, n_ant), dtype=complex)
     for i in range(n_ant):
         d = gram[:, i, i].real - np.sum(np.abs(r[:, :i, i]) ** 2, axis=1)
-        floored = d < FLOOR2
-        diagonal = np.sqrt(np.where(floored, FLOOR2, d))
+        floored = d < floor2
+        diagonal = np.sqrt(np.where(floored, floor2, d))
         r[:, i, i] = diagonal
         if i + 1 < n_ant:
             numerator = gram[:, i, i + 1:] - np.einsum("vk,vkj->vj", r[:, :i, i].conj(), r[:, :i, i + 1:])
@@ -158,6 +179,7 @@ def detect(h, y, nvar, modulation, config=None, k_max=12, n_cand=16):
         cancel = np.einsum("vj,vkj->vk", r[:, layer, layer + 1:], symbols[:, :, layer + 1:] / layer_a[:, None, layer + 1:])
         e = a * (z[:, layer][:, None] - cancel) / diagonal[:, layer][:, None]
         lo_i, hi_i, lo_q, hi_q = survivor_boxes(e, m, gain[:, layer][:, None], config, n_cand)
+        es = np.clip(e.real, -(m + 1), m + 1) + 1j * np.clip(e.imag, -(m + 1), m + 1)
 
         # Children in slot order
         valid = ((slot_i < (hi_i - lo_i + 1)[..., None]) & (slot_q < (hi_q - lo_q + 1)[..., None])
@@ -165,7 +187,7 @@ def detect(h, y, nvar, modulation, config=None, k_max=12, n_cand=16):
         child = ((2 * (lo_i[..., None] + slot_i) - (m[..., None] - 1))
                  + 1j * (2 * (lo_q[..., None] + slot_q) - (m[..., None] - 1)))
         weight = (diagonal[:, layer] ** 2)[:, None, None] / (a[..., None] ** 2)
-        ped = weight * np.abs(e[..., None] - child) ** 2
+        ped = weight * np.abs(es[..., None] - child) ** 2
         child_metric = np.where(valid, metric[..., None] + ped, np.inf).reshape(vectors, -1)
 
         # K smallest (metric, index); a stable sort keeps the lower index first on equal metrics
