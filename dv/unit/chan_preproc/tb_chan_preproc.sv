@@ -7,6 +7,8 @@ module tb_chan_preproc;
 
   localparam int unsigned LATENCY_LIMIT = (N_ANT > 4) ? 1024 : 128;
   localparam real ACCURACY_LIMIT = 1.0 / 1024.0;
+  localparam int unsigned SCALE_STEPS = 40;
+  localparam int unsigned SCALE_TONES = 12;
 
   typedef dh_iq_t [N_ANT-1:0][N_ANT-1:0] matrix_t;
 
@@ -57,8 +59,8 @@ module tb_chan_preproc;
   int latency_seen;
   real worst_ratio;
   int ratio_tones;
-  real worst_weak;
-  int weak_tones;
+  int floored_tones;
+  int empty_tones;
   string test_name;
 
   always @(posedge clk) begin
@@ -80,23 +82,26 @@ module tb_chan_preproc;
     end
   endtask
 
-  // R^H R against (H P)^H (H P) + sigma^2 I, in real arithmetic
+  // R^H R against (H P)^H (H P) + sigma^2 I, in real arithmetic, with R = 2^-bexp times the
+  // stored R
   function automatic real rhr_ratio(input dh_chan_rec_t r, input matrix_t h,
                                     input logic [NVAR_W-1:0] nvar, output logic floored,
                                     output real largest);
     real r_re  [N_ANT][N_ANT];
     real r_im  [N_ANT][N_ANT];
     real worst;
+    real lsb;
+    lsb = 1.0 / (4096.0 * real'(longint'(1) << r.bexp));
     floored = 1'b0;
     for (int i = 0; i < dimension; i++) begin
       for (int j = 0; j < dimension; j++) begin
         r_re[i][j] = 0.0;
         r_im[i][j] = 0.0;
         if (i == j) begin
-          r_re[i][j] = real'(r.r_diag[i]) / 4096.0;
+          r_re[i][j] = real'(r.r_diag[i]) * lsb;
         end else if (i < j) begin
-          r_re[i][j] = real'(r.r_off[tri_index(i, j)].re) / 4096.0;
-          r_im[i][j] = real'(r.r_off[tri_index(i, j)].im) / 4096.0;
+          r_re[i][j] = real'(r.r_off[tri_index(i, j)].re) * lsb;
+          r_im[i][j] = real'(r.r_off[tri_index(i, j)].im) * lsb;
         end
       end
       if (r.qh[i] == '0) begin
@@ -192,7 +197,8 @@ module tb_chan_preproc;
           $display("DUMP h=%h nvar=%h", e.h, e.nvar);
         end
         for (int i = 0; i < dimension; i++) begin
-          check(rec.r_diag[i] >= RD_W'(128), "r_diag below the floor");
+          check(rec.r_diag[i] >= RD_W'(128), $sformatf("tone %0d: r_diag below the floor", e.tone));
+          check(rec.inv_r[i] != '0, $sformatf("tone %0d: inv_r zero", e.tone));
         end
         if (latency_seen < 0) begin
           latency_seen = int'(cycle - sent);
@@ -200,16 +206,24 @@ module tb_chan_preproc;
         check(int'(cycle - sent) == latency_seen, $sformatf(
               "latency %0d, earlier %0d", cycle - sent, latency_seen));
         check(latency_seen <= LATENCY_LIMIT, "latency above the limit");
+        // Every tone counts, floored or weak. A zero channel without noise has no largest element,
+        // so it only has to give the floored, finite R checked above.
         ratio = rhr_ratio(rec, e.h, e.nvar, floored, largest);
-        if (!floored) begin
-          if (largest >= 1.0) begin
-            ratio_tones++;
-            worst_ratio = (ratio > worst_ratio) ? ratio : worst_ratio;
-            check(ratio <= ACCURACY_LIMIT, $sformatf(
-                  "tone %0d: R^H R deviation %e of the largest element", e.tone, ratio));
-          end else begin
-            weak_tones++;
-            worst_weak = (ratio > worst_weak) ? ratio : worst_weak;
+        floored_tones += int'(floored);
+        if (largest > 0.0) begin
+          ratio_tones++;
+          worst_ratio = (ratio > worst_ratio) ? ratio : worst_ratio;
+          check(ratio <= ACCURACY_LIMIT, $sformatf(
+                "tone %0d: R^H R deviation %e of the largest element (bexp %0d)", e.tone, ratio,
+                rec.bexp));
+          if ((ratio > ACCURACY_LIMIT) && $test$plusargs("dump")) begin
+            $display("DUMP h=%h nvar=%h", e.h, e.nvar);
+          end
+        end else begin
+          empty_tones++;
+          for (int i = 0; i < dimension; i++) begin
+            check(rec.r_diag[i] == RD_W'(128), $sformatf(
+                  "tone %0d: zero channel without noise, r_diag %0d", e.tone, rec.r_diag[i]));
           end
         end
       end
@@ -391,6 +405,78 @@ module tb_chan_preproc;
     check(floored_layers > 0, "no floored pivot in the floor case");
   endtask
 
+  function automatic int clip_sample(input int value);
+    return (value > 32767) ? 32767 : value;
+  endfunction
+
+  // Largest component exactly at the amplitude, the rest uniform below it
+  function automatic matrix_t scaled_matrix(input int amplitude);
+    matrix_t m;
+    int c;
+    int r;
+    for (int col = 0; col < dimension; col++) begin
+      for (int row = 0; row < dimension; row++) begin
+        m[col][row].re = IQ_W'(clip_sample(int'($urandom_range(0, 2 * amplitude)) - amplitude));
+        m[col][row].im = IQ_W'(clip_sample(int'($urandom_range(0, 2 * amplitude)) - amplitude));
+      end
+    end
+    c = $urandom_range(0, dimension - 1);
+    r = $urandom_range(0, dimension - 1);
+    if ((amplitude > 32767) || ($urandom_range(0, 1) != 0)) begin
+      m[c][r].re = IQ_W'(-amplitude);
+    end else begin
+      m[c][r].re = IQ_W'(amplitude);
+    end
+    return m;
+  endfunction
+
+  // Noise from 40 dB below the channel's element energy to 10 dB above it, in nvar LSBs
+  function automatic logic [NVAR_W-1:0] relative_nvar(input int amplitude);
+    real energy;
+    real value;
+    energy = real'(amplitude) * real'(amplitude) / 1024.0;
+    value  = energy * $pow(10.0, real'($urandom_range(0, 50)) / 10.0 - 4.0);
+    return (value >= 65535.0) ? NVAR_W'(65535) : NVAR_W'(longint'(value + 0.5));
+  endfunction
+
+  // Channels whose largest component runs log-spaced from 3 LSBs to full scale, each as a random
+  // matrix, with a zero column, with two equal columns, of rank one and nearly singular, with zero,
+  // relative and random noise; then the zero channel
+  task automatic run_scale();
+    matrix_t h;
+    logic [NVAR_W-1:0] nvar;
+    int amplitude;
+    for (int step = 0; step <= SCALE_STEPS; step++) begin
+      amplitude = int'(3.0 * $pow(32768.0 / 3.0, real'(step) / real'(SCALE_STEPS)) + 0.5);
+      for (int n = 0; n < SCALE_TONES; n++) begin
+        h = scaled_matrix(amplitude);
+        case (n % 6)
+          1: h[$urandom_range(0, dimension - 1)] = '0;
+          2: h[dimension-1] = h[0];
+          3: begin
+            for (int c = 1; c < dimension; c++) begin
+              h[c] = h[0];
+            end
+          end
+          4: begin
+            h[1] = h[0];
+            h[1][0].re = h[1][0].re + IQ_W'((h[1][0].re > 0) ? -1 : 1);
+          end
+          default: ;
+        endcase
+        case (n % 3)
+          0: nvar = '0;
+          1: nvar = relative_nvar(amplitude);
+          default: nvar = random_nvar();
+        endcase
+        send(h, nvar, CHAN_II);
+      end
+    end
+    send('0, '0, CHAN_II);
+    send('0, 16'd1, CHAN_II);
+    send('0, 16'hFFFF, CHAN_II);
+  endtask
+
   task automatic drain();
     int wait_cycles;
     wait_cycles = 0;
@@ -425,8 +511,8 @@ module tb_chan_preproc;
     latency_seen = -1;
     worst_ratio  = 0.0;
     ratio_tones  = 0;
-    worst_weak   = 0.0;
-    weak_tones   = 0;
+    floored_tones = 0;
+    empty_tones  = 0;
     tone_valid   = 1'b0;
     tone_index   = '0;
     tone_h       = '0;
@@ -443,6 +529,7 @@ module tb_chan_preproc;
       "corner": run_corner();
       "floor": run_floor();
       "reset": run_reset();
+      "scale": run_scale();
       default: fail({"unknown test ", test_name});
     endcase
     drain();
@@ -450,13 +537,12 @@ module tb_chan_preproc;
              CHAN_II, records);
     if (ratio_tones > 0) begin
       $display(
-          "preproc: R^H R largest deviation %e of the largest element over %0d tones (limit %e)",
-          worst_ratio, ratio_tones, ACCURACY_LIMIT);
+          "preproc: R^H R largest deviation %e (2^%0.2f) of the largest element over %0d tones, %0d floored, limit %e",
+          worst_ratio, (worst_ratio > 0.0) ? $ln(worst_ratio) / $ln(2.0) : -1000.0, ratio_tones,
+          floored_tones, ACCURACY_LIMIT);
     end
-    if (weak_tones > 0) begin
-      $display(
-          "preproc: R^H R largest deviation %e over %0d weak tones (largest element below 1.0)",
-          worst_weak, weak_tones);
+    if (empty_tones > 0) begin
+      $display("preproc: %0d zero channels without noise gave the floored R", empty_tones);
     end
     if ((errors == 0) && (checks > 0)) begin
       $display("TEST PASSED (%0d checks)", checks);
