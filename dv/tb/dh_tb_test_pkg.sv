@@ -30,6 +30,7 @@ package dh_tb_test_pkg;
         "smoke_qpsk_k4": smoke_qpsk_k4();
         "qpsk_k4_backpressure": qpsk_k4_backpressure();
         "throughput_qpsk": throughput_qpsk();
+        "throughput_256qam": throughput_256qam();
         "default_k12_mixed": default_k12_mixed();
         "bank_swap_in_flight": bank_swap_in_flight();
         "errors_vector": errors_vector();
@@ -37,6 +38,7 @@ package dh_tb_test_pkg;
         "reset_mid_traffic": reset_mid_traffic();
         "registers": registers();
         "corner_channels": corner_channels();
+        "far_estimate": far_estimate();
         default: $fatal(1, "unknown test '%s'", name);
       endcase
       finish();
@@ -78,8 +80,16 @@ package dh_tb_test_pkg;
                $sformatf("%0d beats, %0d without error, expected 600", sb.vec_out, sb.err_seen[0]));
     endtask
 
-    // Acceptance intervals and latency with the output never stalled, across set commits
     task throughput_qpsk();
+      throughput(0);
+    endtask
+
+    task throughput_256qam();
+      throughput(3);
+    endtask
+
+    // Acceptance intervals and latency with the output never stalled, across set commits
+    task throughput(int m);
       int unsigned tones = (N_ANT > 4) ? 8 : 32;
       int unsigned vectors = (N_ANT > 4) ? 300 : 400;
       int unsigned commits_before;
@@ -88,7 +98,7 @@ package dh_tb_test_pkg;
       real per_vector;
       real latency_mean;
       power_on();
-      configure(k_full(), uniform_modulation(0));
+      configure(k_full(), uniform_modulation(m));
       sink.always_ready();
       queue_set(0, tones);
       wait_commits(1);
@@ -111,7 +121,7 @@ package dh_tb_test_pkg;
                "the two set commits did not fall inside the measured window");
       per_vector = real'(last - first) / real'(sb.measure_accepts.size() - 1);
       latency_mean = (sb.latency_count > 0) ? real'(sb.latency_sum) / real'(sb.latency_count) : 0.0;
-      $display("MEASURE throughput_cycles_per_vector=%0.3f", per_vector);
+      $display("MEASURE throughput_cycles_per_vector=%0.3f modulation=%0d", per_vector, m);
       $display("MEASURE acceptance_interval_max=%0d", sb.interval_max);
       $display("MEASURE latency_max=%0d latency_mean=%0.2f", sb.latency_max, latency_mean);
       $display("MEASURE commit_after_tlast_max=%0d", sb.commit_latency_max);
@@ -549,6 +559,67 @@ package dh_tb_test_pkg;
       check_counters();
       sb.check(sb.err_seen[0] == 4 * 5 * corner_tones, $sformatf("%0d error-free beats, expected %0d",
                                                                  sb.err_seen[0], 4 * 5 * corner_tones));
+    endtask
+
+    // A saturated y over a diagonal channel of ordinary gain lies far outside the constellation, where
+    // the nearest point on each axis is the corner of y's quadrant. The LLR signs must give that corner.
+    task far_estimate();
+      int gains[3] = '{4096, 2048, 8192};
+      int unsigned vectors = 0;
+      power_on();
+      configure(k_full(), uniform_modulation(0));
+      y_drv.valid_percent = 80;
+      sink.ready_percent = 80;
+      for (int t = 0; t < 3; t++) begin
+        dh_tb_tone_t tone;
+        for (int c = 0; c < N_ANT; c++) begin
+          for (int r = 0; r < N_ANT; r++) begin
+            tone.re[c][r] = (c == r) ? gains[t] : 0;
+            tone.im[c][r] = 0;
+          end
+        end
+        tone.nvar = 16;
+        queue_tone(t, tone, t == 2);
+      end
+      wait_commits(1);
+
+      for (int m = 0; m < 4; m++) begin
+        modulation = uniform_modulation(m);
+        write(REG_MODULATION, modulation_word(modulation));
+        for (int t = 0; t < 3; t++) begin
+          // quadrants 0 to 3 on every stream, then four vectors of random quadrants
+          for (int v = 0; v < 8; v++) begin
+            dh_tb_vec_t y;
+            int level_i[N_ANT];
+            int level_q[N_ANT];
+            logic [LLR_KEEP_W-1:0] bits;
+            logic [LLR_KEEP_W-1:0] mask;
+            for (int s = 0; s < N_ANT; s++) begin
+              int quadrant = (v < 4) ? v : $urandom_range(3);
+              bit negative_i = quadrant[1];
+              bit negative_q = quadrant[0];
+              y.re[s] = negative_i ? -32768 : 32767;
+              y.im[s] = negative_q ? -32768 : 32767;
+              level_i[s] = negative_i ? 0 : (2 << m) - 1;
+              level_q[s] = negative_q ? 0 : (2 << m) - 1;
+            end
+            symbol_bits(modulation, level_i, level_q, bits, mask);
+            sb.sent_bits[tag] = bits;
+            sb.sent_mask[tag] = mask;
+            queue_y(t, y);
+            vectors++;
+          end
+        end
+        wait_y_backlog(0);
+      end
+      drain();
+      check_counters();
+      sb.check(sb.err_seen[0] == vectors, $sformatf("%0d error-free beats, expected %0d", sb.err_seen[0],
+                                                    vectors));
+      sb.check(sb.hard_bits == 3 * 8 * N_ANT * (2 + 4 + 6 + 8),
+               $sformatf("%0d hard decisions compared, expected %0d", sb.hard_bits, 3 * 8 * N_ANT * 20));
+      sb.check(sb.hard_bit_errors == 0,
+               $sformatf("%0d of %0d LLR signs differ from the ML decision", sb.hard_bit_errors, sb.hard_bits));
     endtask
 
   endclass
