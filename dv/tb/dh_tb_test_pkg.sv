@@ -587,6 +587,8 @@ package dh_tb_test_pkg;
         modulation = uniform_modulation(m);
         write(REG_MODULATION, modulation_word(modulation));
         for (int t = 0; t < 3; t++) begin
+          int unsigned bits_before = sb.hard_bits;
+          int unsigned errors_before = sb.hard_bit_errors;
           // quadrants 0 to 3 on every stream, then four vectors of random quadrants
           for (int v = 0; v < 8; v++) begin
             dh_tb_vec_t y;
@@ -609,17 +611,30 @@ package dh_tb_test_pkg;
             queue_y(t, y);
             vectors++;
           end
+          wait_outputs();
+          sb.check(sb.hard_bits - bits_before == 8 * N_ANT * 2 * (m + 1),
+                   $sformatf("gain %0d modulation %0d: %0d hard decisions compared, expected %0d", gains[t], m,
+                             sb.hard_bits - bits_before, 8 * N_ANT * 2 * (m + 1)));
+          sb.check(sb.hard_bit_errors == errors_before,
+                   $sformatf("gain %0d modulation %0d: %0d of %0d LLR signs differ from the ML decision",
+                             gains[t], m, sb.hard_bit_errors - errors_before, sb.hard_bits - bits_before));
         end
-        wait_y_backlog(0);
       end
       drain();
       check_counters();
       sb.check(sb.err_seen[0] == vectors, $sformatf("%0d error-free beats, expected %0d", sb.err_seen[0],
                                                     vectors));
-      sb.check(sb.hard_bits == 3 * 8 * N_ANT * (2 + 4 + 6 + 8),
-               $sformatf("%0d hard decisions compared, expected %0d", sb.hard_bits, 3 * 8 * N_ANT * 20));
-      sb.check(sb.hard_bit_errors == 0,
-               $sformatf("%0d of %0d LLR signs differ from the ML decision", sb.hard_bit_errors, sb.hard_bits));
+    endtask
+
+    // Every queued vector in and out
+    task wait_outputs();
+      int unsigned waited = 0;
+      wait_y_backlog(0);
+      while (sb.outstanding() > 0 && waited < WAIT_BOUND) begin
+        @(posedge ctrl.clk);
+        waited++;
+      end
+      sb.check(sb.outstanding() == 0, $sformatf("%0d vectors still outstanding", sb.outstanding()));
     endtask
 
   endclass
