@@ -613,8 +613,8 @@ package dh_tb_test_pkg;
           end
           wait_outputs();
           sb.check(sb.hard_bits - bits_before == 8 * N_ANT * 2 * (m + 1),
-                   $sformatf("gain %0d modulation %0d: %0d hard decisions compared, expected %0d", gains[t], m,
-                             sb.hard_bits - bits_before, 8 * N_ANT * 2 * (m + 1)));
+                   $sformatf("gain %0d modulation %0d: %0d hard decisions compared, expected %0d", gains[t],
+                             m, sb.hard_bits - bits_before, 8 * N_ANT * 2 * (m + 1)));
           sb.check(sb.hard_bit_errors == errors_before,
                    $sformatf("gain %0d modulation %0d: %0d of %0d LLR signs differ from the ML decision",
                              gains[t], m, sb.hard_bit_errors - errors_before, sb.hard_bits - bits_before));

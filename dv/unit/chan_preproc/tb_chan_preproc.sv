@@ -58,6 +58,7 @@ module tb_chan_preproc;
   int records;
   int latency_seen;
   real worst_ratio;
+  real worst_log2;
   int ratio_tones;
   int floored_tones;
   int empty_tones;
@@ -214,8 +215,11 @@ module tb_chan_preproc;
           ratio_tones++;
           worst_ratio = (ratio > worst_ratio) ? ratio : worst_ratio;
           check(ratio <= ACCURACY_LIMIT, $sformatf(
-                "tone %0d: R^H R deviation %e of the largest element (bexp %0d)", e.tone, ratio,
-                rec.bexp));
+                "tone %0d: R^H R deviation %e of the largest element (bexp %0d)",
+                e.tone,
+                ratio,
+                rec.bexp
+                ));
           if ((ratio > ACCURACY_LIMIT) && $test$plusargs("dump")) begin
             $display("DUMP h=%h nvar=%h", e.h, e.nvar);
           end
@@ -451,7 +455,7 @@ module tb_chan_preproc;
       for (int n = 0; n < SCALE_TONES; n++) begin
         h = scaled_matrix(amplitude);
         case (n % 6)
-          1: h[$urandom_range(0, dimension - 1)] = '0;
+          1: h[$urandom_range(0, dimension-1)] = '0;
           2: h[dimension-1] = h[0];
           3: begin
             for (int c = 1; c < dimension; c++) begin
@@ -503,21 +507,21 @@ module tb_chan_preproc;
   endtask
 
   initial begin
-    cycle        = 0;
-    dimension    = N_ANT;
-    checks       = 0;
-    errors       = 0;
-    records      = 0;
-    latency_seen = -1;
-    worst_ratio  = 0.0;
-    ratio_tones  = 0;
+    cycle         = 0;
+    dimension     = N_ANT;
+    checks        = 0;
+    errors        = 0;
+    records       = 0;
+    latency_seen  = -1;
+    worst_ratio   = 0.0;
+    ratio_tones   = 0;
     floored_tones = 0;
-    empty_tones  = 0;
-    tone_valid   = 1'b0;
-    tone_index   = '0;
-    tone_h       = '0;
-    tone_nvar    = '0;
-    rst_n        = 1'b0;
+    empty_tones   = 0;
+    tone_valid    = 1'b0;
+    tone_index    = '0;
+    tone_h        = '0;
+    tone_nvar     = '0;
+    rst_n         = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "random";
     end
@@ -536,10 +540,11 @@ module tb_chan_preproc;
     $display("preproc: latency %0d cycles, one tone every %0d cycles, %0d records", latency_seen,
              CHAN_II, records);
     if (ratio_tones > 0) begin
+      worst_log2 = (worst_ratio > 0.0) ? $ln(worst_ratio) / $ln(2.0) : -1000.0;
       $display(
-          "preproc: R^H R largest deviation %e (2^%0.2f) of the largest element over %0d tones, %0d floored, limit %e",
-          worst_ratio, (worst_ratio > 0.0) ? $ln(worst_ratio) / $ln(2.0) : -1000.0, ratio_tones,
-          floored_tones, ACCURACY_LIMIT);
+          {"preproc: R^H R largest deviation %e (2^%0.2f) of the largest element over %0d tones,",
+           " %0d floored, limit %e"}, worst_ratio, worst_log2, ratio_tones, floored_tones,
+            ACCURACY_LIMIT);
     end
     if (empty_tones > 0) begin
       $display("preproc: %0d zero channels without noise gave the floored R", empty_tones);

@@ -147,7 +147,7 @@ module tb_cmodel;
     // the same channel stored with bexp 2 gives the same parameters
     for (int i = 0; i < N_ANT; i++) begin
       rec.r_diag[i] = 18'd16384;
-      rec.inv_r[i] = 22'd16384;
+      rec.inv_r[i]  = 22'd16384;
     end
     rec.bexp = BEXP_W'(2);
     dh_dpi_rotate(rec, y, cfg, 0, param, so);
