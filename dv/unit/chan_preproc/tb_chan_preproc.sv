@@ -541,10 +541,10 @@ module tb_chan_preproc;
              CHAN_II, records);
     if (ratio_tones > 0) begin
       worst_log2 = (worst_ratio > 0.0) ? $ln(worst_ratio) / $ln(2.0) : -1000.0;
-      $display(
-          {"preproc: R^H R largest deviation %e (2^%0.2f) of the largest element over %0d tones,",
-           " %0d floored, limit %e"}, worst_ratio, worst_log2, ratio_tones, floored_tones,
-            ACCURACY_LIMIT);
+      $write("preproc: R^H R largest deviation %e (2^%0.2f) of the largest element", worst_ratio,
+             worst_log2);
+      $display(" over %0d tones, %0d floored, limit %e", ratio_tones, floored_tones,
+               ACCURACY_LIMIT);
     end
     if (empty_tones > 0) begin
       $display("preproc: %0d zero channels without noise gave the floored R", empty_tones);
