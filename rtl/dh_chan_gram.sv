@@ -24,7 +24,9 @@ module dh_chan_gram
     input  logic                                           rst_ni,
     input  logic        [      TOK_N-1:0]                  tok_valid_i,
     input  logic        [      TOK_N-1:0][TONE_SLOT_W-1:0] tok_slot_i,
-    input  dh_iq_t      [      N_ANT-1:0][      N_ANT-1:0] tone_h_i,
+    // channel and noise scaled by the block exponent, and the noise as received
+    input  dh_iq_t      [      N_ANT-1:0][      N_ANT-1:0] scaled_h_i,
+    input  logic        [     NVAR_W-1:0]                  scaled_nvar_i,
     input  logic        [     NVAR_W-1:0]                  tone_nvar_i,
     // first pivot at SUM_OFF + N_ANT / N_LANE + 1
     output logic signed [        S_W-1:0]                  d_o,
@@ -123,13 +125,15 @@ module dh_chan_gram
 
   // Input hold
   dh_iq_t [ N_ANT-1:0][N_ANT-1:0] h_q;
+  logic   [NVAR_W-1:0]            noise_q;
   logic   [NVAR_W-1:0]            nvar_q;
   logic   [NVAR_W+1:0]            nvar3_q;
 
   always_ff @(posedge clk_i) begin
     if (tok_valid_i[0]) begin
-      h_q    <= tone_h_i;
-      nvar_q <= tone_nvar_i;
+      h_q     <= scaled_h_i;
+      noise_q <= scaled_nvar_i;
+      nvar_q  <= tone_nvar_i;
     end
     if (tok_valid_i[1]) begin
       nvar3_q <= (NVAR_W + 2)'(nvar_q) * (NVAR_W + 2)'(3);
@@ -262,7 +266,7 @@ module dh_chan_gram
       for (int unsigned p = 0; p < N_PROD; p++) begin
         term[lane][p] = minus_q[lane][p] ? -G_W'(prod_q[lane][p]) : G_W'(prod_q[lane][p]);
       end
-      term[lane][N_PROD] = diag_q ? G_W'({nvar_q, 10'b0}) : '0;
+      term[lane][N_PROD] = diag_q ? G_W'({noise_q, 10'b0}) : '0;
     end
   end
 
@@ -323,7 +327,7 @@ module dh_chan_gram
       if (tok_valid_i[SUM_OFF+g]) begin
         for (int unsigned lane = 0; lane < N_LANE; lane++) begin
           diag_hold_q[g*N_LANE+lane] <= sum_q[lane];
-          energy_q[g*N_LANE+lane]    <= ENERGY_W'(sum_q[lane] - G_W'({nvar_q, 10'b0}));
+          energy_q[g*N_LANE+lane]    <= ENERGY_W'(sum_q[lane] - G_W'({noise_q, 10'b0}));
         end
       end
     end

@@ -1,10 +1,11 @@
 // Channel preprocessor: sorted MMSE QR of one tone every CHAN_II cycles, at a fixed latency
 //
 // A tone enters with its token, which walks a shift register for LATENCY cycles; every unit acts
-// at fixed offsets of it. The Gram unit sorts the columns and forms the augmented Gram matrix,
-// then N_ANT column steps, PERIOD cycles apart, each factor one layer and update the rest. The
-// record is assembled in a small array indexed by a tone slot, because its fields are produced
-// up to LATENCY cycles apart and several tones are in flight.
+// at fixed offsets of it. The block exponent is found first and H and nvar are scaled by it, then
+// the Gram unit sorts the columns and forms the augmented Gram matrix, and N_ANT column steps,
+// PERIOD cycles apart, each factor one layer and update the rest. The record is assembled in a
+// small array indexed by a tone slot, because its fields are produced up to LATENCY cycles apart
+// and several tones are in flight.
 `include "dh_assert.svh"
 
 module dh_chan_preproc
@@ -27,7 +28,8 @@ module dh_chan_preproc
   localparam int unsigned GRAM_GROUPS = N_ANT / GRAM_LANES +
       (N_ANT * (N_ANT - 1) / 2 + GRAM_LANES / 2 - 1) / (GRAM_LANES / 2);
 
-  // Schedule
+  // Schedule. The Gram unit starts GRAM_OFF cycles after the tone, once the exponent is known.
+  localparam int unsigned GRAM_OFF = 2;
   localparam int unsigned PIVOT_OFF = 5 + N_ANT / GRAM_LANES + 1;
   localparam int unsigned S_COPY = 5 + GRAM_GROUPS;
   localparam int unsigned T_COPY = (CHAN_II < 23 + N_ANT) ? CHAN_II : 23 + N_ANT;
@@ -38,7 +40,8 @@ module dh_chan_preproc
   localparam int T_READY = int'(T_COPY) + 7 - int'(STEP_OUT) - int'(N_ANT);
   localparam int STEP0_LOW = (S_READY > int'(PIVOT_OFF)) ? S_READY : int'(PIVOT_OFF);
   localparam int unsigned STEP0_OFF = (T_READY > STEP0_LOW) ? T_READY : STEP0_LOW;
-  localparam int unsigned LATENCY = STEP0_OFF + (N_ANT - 1) * PERIOD + STEP_OUT + N_ANT;
+  localparam int unsigned STEP0_BASE = GRAM_OFF + STEP0_OFF;
+  localparam int unsigned LATENCY = STEP0_BASE + (N_ANT - 1) * PERIOD + STEP_OUT + N_ANT;
   localparam int unsigned TOK_N = LATENCY + 1;
   localparam int unsigned SLOTS_NEEDED = (LATENCY + CHAN_II) / CHAN_II;
   localparam int unsigned TONE_SLOT_W = (SLOTS_NEEDED > 2) ? $clog2(SLOTS_NEEDED) : 1;
@@ -98,6 +101,84 @@ module dh_chan_preproc
   assign tok_valid = {tok_valid_q, tone_valid_i};
   assign tok_slot  = {tok_slot_q, slot_q};
 
+  // Block exponent: the number of bits of the largest component magnitude equals that of the OR
+  // of all magnitudes, so an OR tree takes the place of a tree of comparators
+  localparam int unsigned LEN_W = $clog2(IQ_W + 1);
+
+  function automatic logic [IQ_W-1:0] magnitude(input logic signed [IQ_W-1:0] value);
+    return value[IQ_W-1] ? IQ_W'(-value) : IQ_W'(value);
+  endfunction
+
+  function automatic logic [LEN_W-1:0] bit_length(input logic [IQ_W-1:0] value);
+    logic [LEN_W-1:0] length;
+    length = '0;
+    for (int unsigned b = 0; b < IQ_W; b++) begin
+      if (value[b]) begin
+        length = LEN_W'(b + 1);
+      end
+    end
+    return length;
+  endfunction
+
+  dh_iq_t [N_ANT-1:0][N_ANT-1:0] h_hold_q;
+  logic [NVAR_W-1:0] nvar_hold_q;
+  logic [IQ_W-1:0] magnitude_or;
+  logic [LEN_W-1:0] h_length;
+  logic [LEN_W-1:0] nvar_length;
+  logic [BEXP_W-1:0] h_exponent;
+  logic [BEXP_W-1:0] nvar_exponent;
+  logic [BEXP_W-1:0] bexp_q;
+
+  always_ff @(posedge clk_i) begin
+    if (tone_valid_i) begin
+      h_hold_q    <= tone_h_i;
+      nvar_hold_q <= tone_nvar_i;
+    end
+  end
+
+  always_comb begin
+    magnitude_or = '0;
+    for (int unsigned c = 0; c < N_ANT; c++) begin
+      for (int unsigned r = 0; r < N_ANT; r++) begin
+        magnitude_or = magnitude_or | magnitude(h_hold_q[c][r].re) | magnitude(h_hold_q[c][r].im);
+      end
+    end
+    h_length    = bit_length(magnitude_or);
+    nvar_length = bit_length(nvar_hold_q);
+    if (h_length == '0) begin
+      h_exponent = BEXP_W'(EXP_MAX);
+    end else if (h_length >= LEN_W'(IQ_W - 1)) begin
+      h_exponent = '0;
+    end else begin
+      h_exponent = BEXP_W'(LEN_W'(IQ_W - 1) - h_length);
+    end
+    if (nvar_length == '0) begin
+      nvar_exponent = BEXP_W'(EXP_MAX);
+    end else begin
+      nvar_exponent = BEXP_W'((LEN_W'(NVAR_W) - nvar_length) >> 1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tok_valid[1]) begin
+      bexp_q <= (h_exponent < nvar_exponent) ? h_exponent : nvar_exponent;
+    end
+  end
+
+  // Scaled channel and noise; both fit their formats, so the shifts lose no bit
+  dh_iq_t [N_ANT-1:0][N_ANT-1:0] h_scaled;
+  logic [NVAR_W-1:0] nvar_scaled;
+
+  always_comb begin
+    for (int unsigned c = 0; c < N_ANT; c++) begin
+      for (int unsigned r = 0; r < N_ANT; r++) begin
+        h_scaled[c][r].re = h_hold_q[c][r].re <<< bexp_q;
+        h_scaled[c][r].im = h_hold_q[c][r].im <<< bexp_q;
+      end
+    end
+    nvar_scaled = nvar_hold_q << {bexp_q, 1'b0};
+  end
+
   // Gram matrix, sort, gains
   logic signed [S_W-1:0] pivot[N_ANT+1];
   logic [N_TRI-1:0] s_en;
@@ -137,7 +218,7 @@ module dh_chan_preproc
   logic [INVN_W-1:0] inv_nvar;
 
   dh_chan_gram #(
-      .TOK_N      (TOK_N),
+      .TOK_N      (TOK_N - GRAM_OFF),
       .TONE_SLOT_W(TONE_SLOT_W),
       .S_W        (S_W),
       .T_W        (T_W),
@@ -146,10 +227,11 @@ module dh_chan_preproc
   ) u_gram (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .tok_valid_i(tok_valid),
-      .tok_slot_i (tok_slot),
-      .tone_h_i   (tone_h_i),
-      .tone_nvar_i(tone_nvar_i),
+      .tok_valid_i  (tok_valid[TOK_N-1:GRAM_OFF]),
+      .tok_slot_i   (tok_slot[TOK_N-1:GRAM_OFF]),
+      .scaled_h_i   (h_scaled),
+      .scaled_nvar_i(nvar_scaled),
+      .tone_nvar_i  (nvar_hold_q),
       .d_o        (pivot[0]),
       .s_wr_en_o  (s_en),
       .s_wr_bank_o(s_bank),
@@ -188,7 +270,7 @@ module dh_chan_preproc
 
     dh_chan_column_step #(
         .ROW        (k),
-        .BASE       (STEP0_OFF + k * PERIOD),
+        .BASE       (STEP0_BASE + k * PERIOD),
         .TOK_N      (TOK_N),
         .TONE_SLOT_W(TONE_SLOT_W),
         .S_W        (S_W),
@@ -251,6 +333,7 @@ module dh_chan_preproc
     logic [N_ANT-1:0][ANT_W-1:0]  perm;
     logic [N_ANT-1:0][GAIN_W-1:0] gain;
     logic [INVN_W-1:0]            inv_nvar;
+    logic [BEXP_W-1:0]            bexp;
   } early_t;
 
   early_t early_q[EARLY_DEPTH];
@@ -263,6 +346,9 @@ module dh_chan_preproc
     if (tone_valid_i) begin
       early_q[group_index(slot_q, EARLY_DEPTH)].tone <= tone_index_i;
       early_q[group_index(slot_q, EARLY_DEPTH)].nvar <= tone_nvar_i;
+    end
+    if (tok_valid[GRAM_OFF]) begin
+      early_q[group_index(tok_slot[GRAM_OFF], EARLY_DEPTH)].bexp <= bexp_q;
     end
     if (perm_wr) begin
       early_q[group_index(perm_slot, EARLY_DEPTH)].perm <= perm;
@@ -281,8 +367,8 @@ module dh_chan_preproc
   dh_q_t [N_ANT-1:0][N_ANT-1:0] rec_qh;
 
   for (genvar k = 0; k < N_ANT; k++) begin : g_layer
-    localparam int unsigned DIAG_FIRST = STEP0_OFF + k * PERIOD + RD_W / 2;
-    localparam int unsigned ROW_FIRST = STEP0_OFF + k * PERIOD + STEP_OUT;
+    localparam int unsigned DIAG_FIRST = STEP0_BASE + k * PERIOD + RD_W / 2;
+    localparam int unsigned ROW_FIRST = STEP0_BASE + k * PERIOD + STEP_OUT;
     localparam int unsigned DIAG_DEPTH = group_depth(DIAG_FIRST);
     localparam int unsigned ROW_DEPTH = group_depth(ROW_FIRST);
 
@@ -347,11 +433,32 @@ module dh_chan_preproc
     rec_o.gain     = early.gain;
     rec_o.nvar     = early.nvar;
     rec_o.inv_nvar = early.inv_nvar;
+    rec_o.bexp     = early.bexp;
   end
 
   assign rec_valid_o = tok_valid_q[LATENCY];
   assign rec_tone_o  = early.tone;
   assign busy_o      = |tok_valid_q[LATENCY-1:1];
+
+  // The scaled inputs keep every bit
+  function automatic logic scale_exact(input dh_iq_t [N_ANT-1:0][N_ANT-1:0] scaled,
+                                       input dh_iq_t [N_ANT-1:0][N_ANT-1:0] original,
+                                       input logic [BEXP_W-1:0] exponent);
+    for (int unsigned c = 0; c < N_ANT; c++) begin
+      for (int unsigned r = 0; r < N_ANT; r++) begin
+        if (((scaled[c][r].re >>> exponent) != original[c][r].re) ||
+            ((scaled[c][r].im >>> exponent) != original[c][r].im)) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  `DH_ASSERT(ChannelScaleExact,
+             tok_valid_q[GRAM_OFF] |-> scale_exact(h_scaled, h_hold_q, bexp_q))
+  `DH_ASSERT(NoiseScaleExact,
+             tok_valid_q[GRAM_OFF] |-> ((nvar_scaled >> {bexp_q, 1'b0}) == nvar_hold_q))
 
   `DH_ASSERT(EarlyDepth, $countones(tok_valid[LATENCY:0]) <= EARLY_DEPTH)
 

@@ -78,6 +78,10 @@ package dh_pkg;
   // Diagonal floor: FLOOR2 = R_FLOOR^2 = 2^-10 in units of 2^-24
   parameter int unsigned FLOOR2 = 1 << 14;
 
+  // Block exponent of a tone: H and nvar enter the QR scaled by 2^bexp and 2^(2 bexp)
+  parameter int unsigned BEXP_W = 4;
+  parameter int unsigned EXP_MAX = 15;
+
   // Modulation per stream
   typedef enum logic [1:0] {
     DH_MOD_QPSK   = 2'd0,
@@ -147,6 +151,7 @@ package dh_pkg;
 
   // Channel record, in layer order (layer N_ANT-1 is the root)
   typedef struct packed {
+    logic [BEXP_W-1:0]                 bexp;
     logic [INVN_W-1:0]                 inv_nvar;
     logic [NVAR_W-1:0]                 nvar;
     logic [N_ANT-1:0][GAIN_W-1:0]      gain;
