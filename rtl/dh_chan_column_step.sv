@@ -73,8 +73,9 @@ module dh_chan_column_step
   localparam int unsigned RADICAND_W = 2 * RD_W;
   localparam int unsigned OFF_DIV = RADICAND_W / 4;
   localparam int unsigned OFF_INV = OFF_DIV + INVR_W / 2;
-  localparam int unsigned OFF_OUT = OFF_INV + 5;
-  localparam int unsigned LANE_DELAY = 4;
+  // Operand registers ahead of the scaler (five stages) and of the update lanes (five stages)
+  localparam int unsigned OFF_OUT = OFF_INV + 6;
+  localparam int unsigned LANE_DELAY = 6;
   localparam int unsigned PERIOD = OFF_OUT + LANE_DELAY;
   localparam int unsigned N_TRAIL = N_ANT - 1 - ROW;
   localparam int unsigned N_SCALE = N_TRAIL + N_ANT;
@@ -591,26 +592,54 @@ module dh_chan_column_step
         .result_im_o(b_result_im)
     );
 
-    // Writes into the next step's storage; item 0 of lane A is the next pivot, which goes by d_o
+    // Writes into the next step's storage; item 0 of lane A is the next pivot, which goes by d_o.
+    // The write enables are decoded a cycle ahead and registered, since each drives a whole entry.
     item_t a_done;
     item_t b_done;
+    logic [N_TRI-1:0] s_en_d;
+    logic [N_TRI-1:0] s_en_q;
+    logic s_bank_d;
+    logic s_bank_q;
+    logic [N_ANT*N_ANT-1:0] t_en_d;
+    logic [N_ANT*N_ANT-1:0] t_en_q;
+    logic t_bank_d;
+    logic t_bank_q;
 
     always_comb begin
-      a_done        = item_at(OFF_OUT + LANE_DELAY, N_LANE_A);
-      b_done        = item_at(OFF_OUT + N_TRAIL + LANE_DELAY, N_LANE_B);
-      next_s_en_o   = '0;
-      next_s_bank_o = 1'b0;
+      a_done   = item_at(OFF_OUT + LANE_DELAY - 1, N_LANE_A);
+      b_done   = item_at(OFF_OUT + N_TRAIL + LANE_DELAY - 1, N_LANE_B);
+      s_en_d   = '0;
+      s_bank_d = 1'b0;
       if (a_done.valid && (a_done.index != '0)) begin
-        next_s_en_o[A_ENTRY[a_done.index]] = 1'b1;
-        next_s_bank_o = a_done.odd;
+        s_en_d[A_ENTRY[a_done.index]] = 1'b1;
+        s_bank_d = a_done.odd;
       end
-      next_t_en_o   = '0;
-      next_t_bank_o = 1'b0;
+      t_en_d   = '0;
+      t_bank_d = 1'b0;
       if (b_done.valid) begin
-        next_t_en_o[(ROW+1)*N_ANT+int'(b_done.index)] = 1'b1;
-        next_t_bank_o = b_done.odd;
+        t_en_d[(ROW+1)*N_ANT+int'(b_done.index)] = 1'b1;
+        t_bank_d = b_done.odd;
       end
     end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        s_en_q   <= '0;
+        s_bank_q <= 1'b0;
+        t_en_q   <= '0;
+        t_bank_q <= 1'b0;
+      end else begin
+        s_en_q   <= s_en_d;
+        s_bank_q <= s_bank_d;
+        t_en_q   <= t_en_d;
+        t_bank_q <= t_bank_d;
+      end
+    end
+
+    assign next_s_en_o   = s_en_q;
+    assign next_s_bank_o = s_bank_q;
+    assign next_t_en_o   = t_en_q;
+    assign next_t_bank_o = t_bank_q;
 
     assign d_o         = a_result_re;
     assign next_s_re_o = a_result_re;

@@ -57,6 +57,9 @@ module dh_chan_gram
   localparam int unsigned GROUP_W = $clog2(N_GROUP + 1);
   localparam int unsigned LAST_DIAG = (N_DIAG_GROUP - 1) * N_LANE;
   localparam int unsigned PROD_W = 2 * IQ_W;
+  localparam int unsigned B_LO_W = IQ_W / 2;
+  localparam int unsigned B_HI_W = IQ_W - B_LO_W;
+  localparam int unsigned PP_W = IQ_W + B_LO_W + 1;
   localparam int unsigned G_W = 33 + $clog2(N_ANT);
   localparam int unsigned LO_W = G_W / 2;
   localparam int unsigned HI_W = G_W - LO_W;
@@ -67,12 +70,13 @@ module dh_chan_gram
   localparam int unsigned ENERGY_W = 32 + $clog2(N_ANT);
   localparam int unsigned DIVIDEND_W = ENERGY_W + 12;
   localparam int unsigned GAIN_Q_W = 24;
-  // Operands are registered at 1 + group, products one cycle later, lane sums three after that
-  localparam int unsigned SUM_OFF = 5;
+  // Operands are registered at 1 + group, half products one cycle later and products one after
+  // that, lane sums and element energies two cycles later again
+  localparam int unsigned SUM_OFF = 6;
   localparam int unsigned PIVOT_OFF = SUM_OFF + N_DIAG_GROUP + 1;
   localparam int unsigned S_COPY = SUM_OFF + N_GROUP;
-  localparam int unsigned MAX_OFF = SUM_OFF - 1 + LEVELS;
-  localparam int unsigned START_OFF = MAX_OFF + N_DIAG_GROUP + 1;
+  localparam int unsigned MAX_OFF = SUM_OFF + LEVELS;
+  localparam int unsigned START_OFF = MAX_OFF + N_DIAG_GROUP + 2;
   localparam int unsigned GAIN_START = (START_OFF > PIVOT_OFF + 1) ? START_OFF : PIVOT_OFF + 1;
   localparam int unsigned GAIN_OFF = GAIN_START + GAIN_Q_W / 2;
 
@@ -239,22 +243,35 @@ module dh_chan_gram
     mul_diag_q  <= diag_group;
   end
 
-  // Products
-  logic signed [PROD_W-1:0] prod_q [N_LANE][N_PROD];
-  logic                     minus_q[N_LANE][N_PROD];
-  logic                     diag_q;
+  // Products of a with the high and low half of b, then whole products
+  logic signed [    PP_W-1:0] pp_hi_q    [N_LANE][N_PROD];
+  logic signed [    PP_W-1:0] pp_lo_q    [N_LANE][N_PROD];
+  logic                       pp_minus_q [N_LANE][N_PROD];
+  logic                       pp_diag_q;
+  logic signed [  PROD_W-1:0] prod_q     [N_LANE][N_PROD];
+  logic                       minus_q    [N_LANE][N_PROD];
+  logic                       diag_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned lane = 0; lane < N_LANE; lane++) begin
       for (int unsigned p = 0; p < N_PROD; p++) begin
-        prod_q[lane][p]  <= PROD_W'(mul_a_q[lane][p] * mul_b_q[lane][p]);
-        minus_q[lane][p] <= mul_minus_q[lane][p];
+        logic signed [B_HI_W-1:0] b_hi;
+        logic signed [  B_LO_W:0] b_lo;
+        b_hi = mul_b_q[lane][p][IQ_W-1:B_LO_W];
+        b_lo = {1'b0, mul_b_q[lane][p][B_LO_W-1:0]};
+        pp_hi_q[lane][p]    <= PP_W'(mul_a_q[lane][p] * b_hi);
+        pp_lo_q[lane][p]    <= PP_W'(mul_a_q[lane][p] * b_lo);
+        pp_minus_q[lane][p] <= mul_minus_q[lane][p];
+        prod_q[lane][p]     <= (PROD_W'(pp_hi_q[lane][p]) <<< B_LO_W) + PROD_W'(pp_lo_q[lane][p]);
+        minus_q[lane][p]    <= pp_minus_q[lane][p];
       end
     end
-    diag_q <= mul_diag_q;
+    pp_diag_q <= mul_diag_q;
+    diag_q    <= pp_diag_q;
   end
 
-  // Lane sums in two chunks; the diagonal lanes add nvar 2^10
+  // Lane sums in two chunks; the diagonal lanes add nvar 2^10. A subtracted product enters
+  // inverted, with its +1 in the low chunk, so no negation sits ahead of the adders.
   logic signed [    G_W-1:0] term   [N_LANE] [N_PROD+1];
   logic signed [    G_W-1:0] term_q [N_LANE] [N_PROD+1];
   logic        [   LO_W-1:0] low_q  [N_LANE];
@@ -264,7 +281,7 @@ module dh_chan_gram
   always_comb begin
     for (int unsigned lane = 0; lane < N_LANE; lane++) begin
       for (int unsigned p = 0; p < N_PROD; p++) begin
-        term[lane][p] = minus_q[lane][p] ? -G_W'(prod_q[lane][p]) : G_W'(prod_q[lane][p]);
+        term[lane][p] = minus_q[lane][p] ? ~G_W'(prod_q[lane][p]) : G_W'(prod_q[lane][p]);
       end
       term[lane][N_PROD] = diag_q ? G_W'({noise_q, 10'b0}) : '0;
     end
@@ -278,6 +295,9 @@ module dh_chan_gram
       for (int unsigned p = 0; p <= N_PROD; p++) begin
         low = low + (LO_W + CARRY_W)'({1'b0, term[lane][p][LO_W-1:0]});
       end
+      for (int unsigned p = 0; p < N_PROD; p++) begin
+        low = low + (LO_W + CARRY_W)'(minus_q[lane][p]);
+      end
       low_q[lane]   <= low[LO_W-1:0];
       carry_q[lane] <= CARRY_W'(low >>> LO_W);
       term_q[lane]  <= term[lane];
@@ -289,16 +309,29 @@ module dh_chan_gram
     end
   end
 
-  // Element energies and their maximum
+  // Element energies in two chunks, and their maximum
+  localparam int unsigned ELEM_LO_W = ELEM_W / 2;
+  localparam int unsigned ELEM_HI_W = ELEM_W - ELEM_LO_W;
+
+  logic [ELEM_LO_W:0] elem_low_q[N_ELEM];
+  logic [ELEM_HI_W-1:0] elem_high_q[N_ELEM][2];
   logic [ELEM_W-1:0] level_q[LEVELS+1][N_ELEM];
   logic [ELEM_W-1:0] largest_q;
   logic [ELEM_W+1:0] largest3_q;
+  logic [ELEM_LO_W+1:0] largest3_low_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned lane = 0; lane < N_LANE; lane++) begin
       for (int unsigned r = 0; r < N_ANT; r++) begin
-        level_q[0][lane*N_ANT+r] <= ELEM_W'(prod_q[lane][2*r]) + ELEM_W'(prod_q[lane][2*r+1]);
+        elem_low_q[lane*N_ANT+r] <= (ELEM_LO_W + 1)'(prod_q[lane][2*r][ELEM_LO_W-1:0]) +
+            (ELEM_LO_W + 1)'(prod_q[lane][2*r+1][ELEM_LO_W-1:0]);
+        elem_high_q[lane*N_ANT+r][0] <= prod_q[lane][2*r][ELEM_W-1:ELEM_LO_W];
+        elem_high_q[lane*N_ANT+r][1] <= prod_q[lane][2*r+1][ELEM_W-1:ELEM_LO_W];
       end
+    end
+    for (int unsigned e = 0; e < N_ELEM; e++) begin
+      level_q[0][e] <= {elem_high_q[e][0] + elem_high_q[e][1] + ELEM_HI_W'(elem_low_q[e][ELEM_LO_W]),
+                        elem_low_q[e][ELEM_LO_W-1:0]};
     end
     for (int unsigned level = 0; level < LEVELS; level++) begin
       for (int unsigned e = 0; e < (N_ELEM >> (level + 1)); e++) begin
@@ -311,8 +344,16 @@ module dh_chan_gram
         largest_q <= level_q[LEVELS][0];
       end
     end
+    // Three times the maximum, low chunk first
     if (tok_valid_i[MAX_OFF+N_DIAG_GROUP]) begin
-      largest3_q <= (ELEM_W + 2)'(largest_q) * (ELEM_W + 2)'(3);
+      largest3_low_q <= (ELEM_LO_W + 2)'(largest_q[ELEM_LO_W-1:0]) +
+          (ELEM_LO_W + 2)'({largest_q[ELEM_LO_W-1:0], 1'b0});
+    end
+    if (tok_valid_i[MAX_OFF+N_DIAG_GROUP+1]) begin
+      largest3_q <= {(ELEM_HI_W + 2)'(largest_q[ELEM_W-1:ELEM_LO_W]) +
+                     (ELEM_HI_W + 2)'({largest_q[ELEM_W-1:ELEM_LO_W], 1'b0}) +
+                     (ELEM_HI_W + 2)'(largest3_low_q[ELEM_LO_W+1:ELEM_LO_W]),
+                     largest3_low_q[ELEM_LO_W-1:0]};
     end
   end
 
@@ -321,6 +362,7 @@ module dh_chan_gram
   logic        [ENERGY_W-1:0] energy_q   [ N_ANT];
   logic signed [     G_W-1:0] pair_re_q  [N_PAIR];
   logic signed [     G_W-1:0] pair_im_q  [N_PAIR];
+  logic signed [     G_W-1:0] pair_neg_q [N_PAIR];
 
   always_ff @(posedge clk_i) begin
     for (int unsigned g = 0; g < N_DIAG_GROUP; g++) begin
@@ -337,6 +379,7 @@ module dh_chan_gram
           if ((g - N_DIAG_GROUP) * PAIRS_PER_GROUP + e < N_PAIR) begin
             pair_re_q[(g-N_DIAG_GROUP)*PAIRS_PER_GROUP+e] <= sum_q[2*e];
             pair_im_q[(g-N_DIAG_GROUP)*PAIRS_PER_GROUP+e] <= sum_q[2*e+1];
+            pair_neg_q[(g-N_DIAG_GROUP)*PAIRS_PER_GROUP+e] <= -sum_q[2*e+1];
           end
         end
       end
@@ -406,7 +449,8 @@ module dh_chan_gram
   assign perm_slot_o = tok_slot_i[PIVOT_OFF];
   assign perm_o = perm_q;
 
-  // Full Hermitian Gram matrix in stream order
+  // Full Hermitian Gram matrix in stream order; the lower triangle's imaginary parts are negated as
+  // the pairs complete, which keeps the negation off the copy into the first step
   logic signed [G_W-1:0] full_re[N_ANT][N_ANT];
   logic signed [G_W-1:0] full_im[N_ANT][N_ANT];
 
@@ -418,7 +462,7 @@ module dh_chan_gram
         full_re[a][b] = pair_re_q[pair_index(a, b)];
         full_im[a][b] = pair_im_q[pair_index(a, b)];
         full_re[b][a] = pair_re_q[pair_index(a, b)];
-        full_im[b][a] = -pair_im_q[pair_index(a, b)];
+        full_im[b][a] = pair_neg_q[pair_index(a, b)];
       end
     end
   end

@@ -28,19 +28,29 @@ module dh_chan_preproc
   localparam int unsigned GRAM_GROUPS = N_ANT / GRAM_LANES +
       (N_ANT * (N_ANT - 1) / 2 + GRAM_LANES / 2 - 1) / (GRAM_LANES / 2);
 
-  // Schedule. The Gram unit starts GRAM_OFF cycles after the tone, once the exponent is known.
+  // Schedule. The Gram unit starts GRAM_OFF cycles after the tone, once the exponent is known, and
+  // has its lane sums SUM_OFF cycles after that. A column step has its reciprocal at INV_OFF and
+  // its first scaled item STEP_OUT cycles after its start, and the next pivot UPDATE_DELAY later.
   localparam int unsigned GRAM_OFF = 2;
-  localparam int unsigned PIVOT_OFF = 5 + N_ANT / GRAM_LANES + 1;
-  localparam int unsigned S_COPY = 5 + GRAM_GROUPS;
+  localparam int unsigned SUM_OFF = 6;
+  localparam int unsigned PIVOT_OFF = SUM_OFF + N_ANT / GRAM_LANES + 1;
+  localparam int unsigned S_COPY = SUM_OFF + GRAM_GROUPS;
   localparam int unsigned T_COPY = (CHAN_II < 23 + N_ANT) ? CHAN_II : 23 + N_ANT;
-  localparam int unsigned STEP_OUT = 2 * RD_W / 4 + INVR_W / 2 + 5;
-  localparam int unsigned PERIOD = STEP_OUT + 4;
-  // The first step reads the pivot row of S from offset STEP_OUT - 5 and T from N_ANT - 1 later
-  localparam int S_READY = int'(S_COPY) + 6 - int'(STEP_OUT);
-  localparam int T_READY = int'(T_COPY) + 7 - int'(STEP_OUT) - int'(N_ANT);
+  localparam int unsigned INV_OFF = 2 * RD_W / 4 + INVR_W / 2;
+  localparam int unsigned STEP_OUT = INV_OFF + 6;
+  localparam int unsigned UPDATE_DELAY = 6;
+  localparam int unsigned PERIOD = STEP_OUT + UPDATE_DELAY;
+  // The first step reads the pivot row of S from offset INV_OFF and T from N_ANT - 1 later
+  localparam int S_READY = int'(S_COPY) + 1 - int'(INV_OFF);
+  localparam int T_READY = int'(T_COPY) + 2 - int'(INV_OFF) - int'(N_ANT);
   localparam int STEP0_LOW = (S_READY > int'(PIVOT_OFF)) ? S_READY : int'(PIVOT_OFF);
   localparam int unsigned STEP0_OFF = (T_READY > STEP0_LOW) ? T_READY : STEP0_LOW;
   localparam int unsigned STEP0_BASE = GRAM_OFF + STEP0_OFF;
+  // The first step reads the last item of T no later than the cycle in which the Gram unit copies
+  // the next tone of the same bank into it
+  localparam int unsigned T_LAST_READ = STEP0_OFF + STEP_OUT + N_ANT * N_ANT - 2;
+  localparam int unsigned T_BANKS = (CHAN_II >= STEP_OUT + N_ANT * N_ANT) ? 1 : 2;
+  localparam int unsigned T_REUSE = T_COPY + T_BANKS * CHAN_II;
   localparam int unsigned LATENCY = STEP0_BASE + (N_ANT - 1) * PERIOD + STEP_OUT + N_ANT;
   localparam int unsigned TOK_N = LATENCY + 1;
   localparam int unsigned SLOTS_NEEDED = (LATENCY + CHAN_II) / CHAN_II;
@@ -461,6 +471,10 @@ module dh_chan_preproc
              tok_valid_q[GRAM_OFF] |-> ((nvar_scaled >> {bexp_q, 1'b0}) == nvar_hold_q))
 
   `DH_ASSERT(EarlyDepth, $countones(tok_valid[LATENCY:0]) <= EARLY_DEPTH)
+
+  if (T_LAST_READ > T_REUSE) begin : g_schedule_error
+    $error("first column step reads T after its bank is reloaded");
+  end
 
   // Tones come at most one per CHAN_II cycles
   `DH_ASSERT(ToneSpacing, tone_valid_i |-> (tok_valid_q[CHAN_II-1:1] == '0))

@@ -38,61 +38,42 @@ module dh_divider #(
   logic [     AUX_W-1:0] aux_q;
   logic [   COUNT_W-1:0] count_q;
 
+  logic [ DIVISOR_W-1:0] first_rem;
+  logic [           1:0] first_digit;
   logic [ DIVISOR_W-1:0] step_rem;
-  logic [QUOTIENT_W-1:0] step_low;
-  logic [QUOTIENT_W-1:0] step_quotient;
-  logic [ DIVISOR_W-1:0] step_divisor;
-  logic [ DIVISOR_W+1:0] step_divisor3;
-  logic [   TRIAL_W-1:0] shifted;
-  logic [   TRIAL_W-1:0] trial1;
-  logic [   TRIAL_W-1:0] trial2;
-  logic [   TRIAL_W-1:0] trial3;
-  logic [ DIVISOR_W-1:0] next_rem;
-  logic [           1:0] digit;
+  logic [           1:0] step_digit;
 
   assign dividend_ext = EXT_W'(dividend_i);
 
-  // Step operands: fresh at start, else the running state
-  always_comb begin
-    if (start_i) begin
-      step_rem      = dividend_ext[EXT_W-1:QUOTIENT_W];
-      step_low      = dividend_ext[QUOTIENT_W-1:0];
-      step_quotient = '0;
-      step_divisor  = divisor_i;
-      step_divisor3 = divisor3_i;
-    end else begin
-      step_rem      = rem_q;
-      step_low      = low_q;
-      step_quotient = quotient_q;
-      step_divisor  = divisor_q;
-      step_divisor3 = divisor3_q;
-    end
-  end
-
-  // Trial subtractions of d, 2d and 3d
-  always_comb begin
-    shifted = TRIAL_W'({step_rem, step_low[QUOTIENT_W-1-:2]});
-    trial1  = shifted - TRIAL_W'(step_divisor);
-    trial2  = shifted - TRIAL_W'({step_divisor, 1'b0});
-    trial3  = shifted - TRIAL_W'(step_divisor3);
-  end
-
-  // Digit selection
-  always_comb begin
+  // One digit: trial subtractions of d, 2d and 3d, and the largest multiple that fits
+  function automatic logic [DIVISOR_W+1:0] digit_step(input logic [DIVISOR_W-1:0] rem,
+                                                      input logic [1:0] bits,
+                                                      input logic [DIVISOR_W-1:0] divisor,
+                                                      input logic [DIVISOR_W+1:0] divisor3);
+    logic [TRIAL_W-1:0] shifted;
+    logic [TRIAL_W-1:0] trial1;
+    logic [TRIAL_W-1:0] trial2;
+    logic [TRIAL_W-1:0] trial3;
+    shifted = TRIAL_W'({rem, bits});
+    trial1  = shifted - TRIAL_W'(divisor);
+    trial2  = shifted - TRIAL_W'({divisor, 1'b0});
+    trial3  = shifted - TRIAL_W'(divisor3);
     if (!trial3[TRIAL_W-1]) begin
-      digit    = 2'd3;
-      next_rem = DIVISOR_W'(trial3);
+      return {2'd3, DIVISOR_W'(trial3)};
     end else if (!trial2[TRIAL_W-1]) begin
-      digit    = 2'd2;
-      next_rem = DIVISOR_W'(trial2);
+      return {2'd2, DIVISOR_W'(trial2)};
     end else if (!trial1[TRIAL_W-1]) begin
-      digit    = 2'd1;
-      next_rem = DIVISOR_W'(trial1);
-    end else begin
-      digit    = 2'd0;
-      next_rem = DIVISOR_W'(shifted);
+      return {2'd1, DIVISOR_W'(trial1)};
     end
-  end
+    return {2'd0, DIVISOR_W'(shifted)};
+  endfunction
+
+  // The first digit comes from the fresh operands in the start cycle, and the others from the
+  // registers alone, so no start select sits ahead of the running trial subtractions
+  assign {first_digit, first_rem} = digit_step(dividend_ext[EXT_W-1:QUOTIENT_W],
+                                               dividend_ext[QUOTIENT_W-1-:2], divisor_i,
+                                               divisor3_i);
+  assign {step_digit, step_rem} = digit_step(rem_q, low_q[QUOTIENT_W-1-:2], divisor_q, divisor3_q);
 
   // Step counter
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -107,15 +88,17 @@ module dh_divider #(
 
   // Recurrence state
   always_ff @(posedge clk_i) begin
-    if (start_i || (count_q != '0)) begin
-      rem_q      <= next_rem;
-      quotient_q <= QUOTIENT_W'({step_quotient, digit});
-      low_q      <= {step_low[QUOTIENT_W-3:0], 2'b00};
-      divisor_q  <= step_divisor;
-      divisor3_q <= step_divisor3;
-    end
     if (start_i) begin
-      aux_q <= aux_i;
+      rem_q      <= first_rem;
+      quotient_q <= QUOTIENT_W'(first_digit);
+      low_q      <= {dividend_ext[QUOTIENT_W-3:0], 2'b00};
+      divisor_q  <= divisor_i;
+      divisor3_q <= divisor3_i;
+      aux_q      <= aux_i;
+    end else if (count_q != '0) begin
+      rem_q      <= step_rem;
+      quotient_q <= {quotient_q[QUOTIENT_W-3:0], step_digit};
+      low_q      <= {low_q[QUOTIENT_W-3:0], 2'b00};
     end
   end
 

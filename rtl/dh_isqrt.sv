@@ -3,8 +3,9 @@
 // We take the radicand four bits at a time from the top and choose each root digit (0 to 3) from
 // three parallel trial subtractions, so the result is exactly floor(sqrt(x)). Three times the
 // partial root is kept alongside, which removes a multiply from the trial of digit 3 and gives the
-// caller 3 * root for a following radix-4 divider. The first digit is formed in the start cycle,
-// so root_o is valid RADICAND_W / 4 cycles after start_i and holds until the next start.
+// caller 3 * root for a following radix-4 divider. The first digit is formed in the start cycle
+// from the top four bits alone, so the trial subtractions read only registers, and root_o is valid
+// RADICAND_W / 4 cycles after start_i and holds until the next start.
 `include "dh_assert.svh"
 
 module dh_isqrt #(
@@ -30,65 +31,83 @@ module dh_isqrt #(
   logic [     REM_W-1:0] rem_q;
   logic [    ROOT_W-1:0] root_q;
   logic [    ROOT_W+1:0] root3_q;
+  // 8 (3 root) + 9, the subtrahend of the trial of digit 3
+  logic [   TRIAL_W-1:0] trial3_sub_q;
   logic [RADICAND_W-1:0] radicand_q;
   logic [     AUX_W-1:0] aux_q;
   logic [   COUNT_W-1:0] count_q;
 
-  logic [     REM_W-1:0] step_rem;
-  logic [    ROOT_W-1:0] step_root;
-  logic [    ROOT_W+1:0] step_root3;
+  logic [           3:0] first_bits;
+  logic [           1:0] first_digit;
   logic [     REM_W-1:0] next_rem;
   logic [    ROOT_W-1:0] next_root;
   logic [    ROOT_W+1:0] next_root3;
+  logic [   TRIAL_W-1:0] next_trial3_sub;
   logic [           3:0] step_bits;
-  logic [RADICAND_W-1:0] step_radicand;
   logic [   TRIAL_W-1:0] shifted;
   logic [   TRIAL_W-1:0] trial1;
   logic [   TRIAL_W-1:0] trial2;
   logic [   TRIAL_W-1:0] trial3;
+  logic [    ROOT_W+1:0] root3_base;
 
-  // Step operands: fresh at start, else the running state
+  // First digit, from the top four bits alone
+  assign first_bits = radicand_i[RADICAND_W-1-:4];
+
+  always_comb begin
+    if (first_bits >= 4'd9) begin
+      first_digit = 2'd3;
+    end else if (first_bits >= 4'd4) begin
+      first_digit = 2'd2;
+    end else if (first_bits != 4'd0) begin
+      first_digit = 2'd1;
+    end else begin
+      first_digit = 2'd0;
+    end
+  end
+
+  // Trial subtractions of 8q+1, 16q+4 and 24q+9 on the running state
+  assign step_bits  = radicand_q[RADICAND_W-1-:4];
+  assign root3_base = {root3_q[ROOT_W-1:0], 2'b00};
+
+  always_comb begin
+    shifted = TRIAL_W'({rem_q, step_bits});
+    trial1  = shifted - TRIAL_W'({root_q, 3'b001});
+    trial2  = shifted - TRIAL_W'({root_q, 4'b0100});
+    trial3  = shifted - trial3_sub_q;
+  end
+
+  // The next subtrahend 8 (3 root) + 9 is {3 root + 1, 001}
+  function automatic logic [TRIAL_W-1:0] trial3_sub(input logic [ROOT_W+1:0] root3_next_plus1);
+    return TRIAL_W'({root3_next_plus1, 3'b001});
+  endfunction
+
+  // Digit selection; the first digit is taken in the start cycle
   always_comb begin
     if (start_i) begin
-      step_rem      = '0;
-      step_root     = '0;
-      step_root3    = '0;
-      step_radicand = radicand_i;
-    end else begin
-      step_rem      = rem_q;
-      step_root     = root_q;
-      step_root3    = root3_q;
-      step_radicand = radicand_q;
-    end
-    step_bits = step_radicand[RADICAND_W-1-:4];
-  end
-
-  // Trial subtractions of 8q+1, 16q+4 and 24q+9
-  always_comb begin
-    shifted = TRIAL_W'({step_rem, step_bits});
-    trial1  = shifted - TRIAL_W'({step_root, 3'b001});
-    trial2  = shifted - TRIAL_W'({step_root, 4'b0100});
-    trial3  = shifted - TRIAL_W'({step_root3, 3'b000}) - TRIAL_W'(9);
-  end
-
-  // Digit selection
-  always_comb begin
-    if (!trial3[TRIAL_W-1]) begin
-      next_rem   = REM_W'(trial3);
-      next_root  = {step_root[ROOT_W-3:0], 2'd3};
-      next_root3 = {step_root3[ROOT_W-1:0], 2'b00} + (ROOT_W + 2)'(9);
+      next_rem        = REM_W'(first_bits - 4'(first_digit * first_digit));
+      next_root       = ROOT_W'(first_digit);
+      next_root3      = (ROOT_W + 2)'(3 * first_digit);
+      next_trial3_sub = trial3_sub((ROOT_W + 2)'(3 * first_digit + 1));
+    end else if (!trial3[TRIAL_W-1]) begin
+      next_rem        = REM_W'(trial3);
+      next_root       = {root_q[ROOT_W-3:0], 2'd3};
+      next_root3      = root3_base + (ROOT_W + 2)'(9);
+      next_trial3_sub = trial3_sub(root3_base + (ROOT_W + 2)'(10));
     end else if (!trial2[TRIAL_W-1]) begin
-      next_rem   = REM_W'(trial2);
-      next_root  = {step_root[ROOT_W-3:0], 2'd2};
-      next_root3 = {step_root3[ROOT_W-1:0], 2'b00} + (ROOT_W + 2)'(6);
+      next_rem        = REM_W'(trial2);
+      next_root       = {root_q[ROOT_W-3:0], 2'd2};
+      next_root3      = root3_base + (ROOT_W + 2)'(6);
+      next_trial3_sub = trial3_sub(root3_base + (ROOT_W + 2)'(7));
     end else if (!trial1[TRIAL_W-1]) begin
-      next_rem   = REM_W'(trial1);
-      next_root  = {step_root[ROOT_W-3:0], 2'd1};
-      next_root3 = {step_root3[ROOT_W-1:0], 2'b11};
+      next_rem        = REM_W'(trial1);
+      next_root       = {root_q[ROOT_W-3:0], 2'd1};
+      next_root3      = {root3_q[ROOT_W-1:0], 2'b11};
+      next_trial3_sub = trial3_sub(root3_base + (ROOT_W + 2)'(4));
     end else begin
-      next_rem   = REM_W'(shifted);
-      next_root  = {step_root[ROOT_W-3:0], 2'd0};
-      next_root3 = {step_root3[ROOT_W-1:0], 2'b00};
+      next_rem        = REM_W'(shifted);
+      next_root       = {root_q[ROOT_W-3:0], 2'd0};
+      next_root3      = root3_base;
+      next_trial3_sub = trial3_sub(root3_base + (ROOT_W + 2)'(1));
     end
   end
 
@@ -106,13 +125,16 @@ module dh_isqrt #(
   // Recurrence state
   always_ff @(posedge clk_i) begin
     if (start_i || (count_q != '0)) begin
-      rem_q      <= next_rem;
-      root_q     <= next_root;
-      root3_q    <= next_root3;
-      radicand_q <= {step_radicand[RADICAND_W-5:0], 4'b0000};
+      rem_q        <= next_rem;
+      root_q       <= next_root;
+      root3_q      <= next_root3;
+      trial3_sub_q <= next_trial3_sub;
     end
     if (start_i) begin
-      aux_q <= aux_i;
+      radicand_q <= {radicand_i[RADICAND_W-5:0], 4'b0000};
+      aux_q      <= aux_i;
+    end else if (count_q != '0) begin
+      radicand_q <= {radicand_q[RADICAND_W-5:0], 4'b0000};
     end
   end
 
