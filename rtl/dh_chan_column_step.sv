@@ -73,9 +73,9 @@ module dh_chan_column_step
   localparam int unsigned RADICAND_W = 2 * RD_W;
   localparam int unsigned OFF_DIV = RADICAND_W / 4;
   localparam int unsigned OFF_INV = OFF_DIV + INVR_W / 2;
-  // Operand registers ahead of the scaler (five stages) and of the update lanes (five stages)
-  localparam int unsigned OFF_OUT = OFF_INV + 6;
-  localparam int unsigned LANE_DELAY = 6;
+  // Operand registers ahead of the scaler (four stages) and of the update lanes (four stages)
+  localparam int unsigned OFF_OUT = OFF_INV + 5;
+  localparam int unsigned LANE_DELAY = 5;
   localparam int unsigned PERIOD = OFF_OUT + LANE_DELAY;
   localparam int unsigned N_TRAIL = N_ANT - 1 - ROW;
   localparam int unsigned N_SCALE = N_TRAIL + N_ANT;

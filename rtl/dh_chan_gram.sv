@@ -57,9 +57,6 @@ module dh_chan_gram
   localparam int unsigned GROUP_W = $clog2(N_GROUP + 1);
   localparam int unsigned LAST_DIAG = (N_DIAG_GROUP - 1) * N_LANE;
   localparam int unsigned PROD_W = 2 * IQ_W;
-  localparam int unsigned B_LO_W = IQ_W / 2;
-  localparam int unsigned B_HI_W = IQ_W - B_LO_W;
-  localparam int unsigned PP_W = IQ_W + B_LO_W + 1;
   localparam int unsigned G_W = 33 + $clog2(N_ANT);
   localparam int unsigned LO_W = G_W / 2;
   localparam int unsigned HI_W = G_W - LO_W;
@@ -70,9 +67,9 @@ module dh_chan_gram
   localparam int unsigned ENERGY_W = 32 + $clog2(N_ANT);
   localparam int unsigned DIVIDEND_W = ENERGY_W + 12;
   localparam int unsigned GAIN_Q_W = 24;
-  // Operands are registered at 1 + group, half products one cycle later and products one after
-  // that, lane sums and element energies two cycles later again
-  localparam int unsigned SUM_OFF = 6;
+  // Operands are registered at 1 + group, products one cycle later, lane sums and element
+  // energies two cycles after that
+  localparam int unsigned SUM_OFF = 5;
   localparam int unsigned PIVOT_OFF = SUM_OFF + N_DIAG_GROUP + 1;
   localparam int unsigned S_COPY = SUM_OFF + N_GROUP;
   localparam int unsigned MAX_OFF = SUM_OFF + LEVELS;
@@ -243,35 +240,22 @@ module dh_chan_gram
     mul_diag_q  <= diag_group;
   end
 
-  // Products of a with the high and low half of b, then whole products
-  logic signed [    PP_W-1:0] pp_hi_q    [N_LANE][N_PROD];
-  logic signed [    PP_W-1:0] pp_lo_q    [N_LANE][N_PROD];
-  logic                       pp_minus_q [N_LANE][N_PROD];
-  logic                       pp_diag_q;
-  logic signed [  PROD_W-1:0] prod_q     [N_LANE][N_PROD];
-  logic                       minus_q    [N_LANE][N_PROD];
-  logic                       diag_q;
+  // Products
+  logic signed [PROD_W-1:0] prod_q [N_LANE][N_PROD];
+  logic                     minus_q[N_LANE][N_PROD];
+  logic                     diag_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned lane = 0; lane < N_LANE; lane++) begin
       for (int unsigned p = 0; p < N_PROD; p++) begin
-        logic signed [B_HI_W-1:0] b_hi;
-        logic signed [  B_LO_W:0] b_lo;
-        b_hi = mul_b_q[lane][p][IQ_W-1:B_LO_W];
-        b_lo = {1'b0, mul_b_q[lane][p][B_LO_W-1:0]};
-        pp_hi_q[lane][p]    <= PP_W'(mul_a_q[lane][p] * b_hi);
-        pp_lo_q[lane][p]    <= PP_W'(mul_a_q[lane][p] * b_lo);
-        pp_minus_q[lane][p] <= mul_minus_q[lane][p];
-        prod_q[lane][p]     <= (PROD_W'(pp_hi_q[lane][p]) <<< B_LO_W) + PROD_W'(pp_lo_q[lane][p]);
-        minus_q[lane][p]    <= pp_minus_q[lane][p];
+        prod_q[lane][p]  <= PROD_W'(mul_a_q[lane][p] * mul_b_q[lane][p]);
+        minus_q[lane][p] <= mul_minus_q[lane][p];
       end
     end
-    pp_diag_q <= mul_diag_q;
-    diag_q    <= pp_diag_q;
+    diag_q <= mul_diag_q;
   end
 
-  // Lane sums in two chunks; the diagonal lanes add nvar 2^10. A subtracted product enters
-  // inverted, with its +1 in the low chunk, so no negation sits ahead of the adders.
+  // Lane sums in two chunks; the diagonal lanes add nvar 2^10
   logic signed [    G_W-1:0] term   [N_LANE] [N_PROD+1];
   logic signed [    G_W-1:0] term_q [N_LANE] [N_PROD+1];
   logic        [   LO_W-1:0] low_q  [N_LANE];
@@ -281,7 +265,7 @@ module dh_chan_gram
   always_comb begin
     for (int unsigned lane = 0; lane < N_LANE; lane++) begin
       for (int unsigned p = 0; p < N_PROD; p++) begin
-        term[lane][p] = minus_q[lane][p] ? ~G_W'(prod_q[lane][p]) : G_W'(prod_q[lane][p]);
+        term[lane][p] = minus_q[lane][p] ? -G_W'(prod_q[lane][p]) : G_W'(prod_q[lane][p]);
       end
       term[lane][N_PROD] = diag_q ? G_W'({noise_q, 10'b0}) : '0;
     end
@@ -294,9 +278,6 @@ module dh_chan_gram
       low = '0;
       for (int unsigned p = 0; p <= N_PROD; p++) begin
         low = low + (LO_W + CARRY_W)'({1'b0, term[lane][p][LO_W-1:0]});
-      end
-      for (int unsigned p = 0; p < N_PROD; p++) begin
-        low = low + (LO_W + CARRY_W)'(minus_q[lane][p]);
       end
       low_q[lane]   <= low[LO_W-1:0];
       carry_q[lane] <= CARRY_W'(low >>> LO_W);

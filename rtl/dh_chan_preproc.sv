@@ -32,13 +32,13 @@ module dh_chan_preproc
   // has its lane sums SUM_OFF cycles after that. A column step has its reciprocal at INV_OFF and
   // its first scaled item STEP_OUT cycles after its start, and the next pivot UPDATE_DELAY later.
   localparam int unsigned GRAM_OFF = 2;
-  localparam int unsigned SUM_OFF = 6;
+  localparam int unsigned SUM_OFF = 5;
   localparam int unsigned PIVOT_OFF = SUM_OFF + N_ANT / GRAM_LANES + 1;
   localparam int unsigned S_COPY = SUM_OFF + GRAM_GROUPS;
   localparam int unsigned T_COPY = (CHAN_II < 23 + N_ANT) ? CHAN_II : 23 + N_ANT;
   localparam int unsigned INV_OFF = 2 * RD_W / 4 + INVR_W / 2;
-  localparam int unsigned STEP_OUT = INV_OFF + 6;
-  localparam int unsigned UPDATE_DELAY = 6;
+  localparam int unsigned STEP_OUT = INV_OFF + 5;
+  localparam int unsigned UPDATE_DELAY = 5;
   localparam int unsigned PERIOD = STEP_OUT + UPDATE_DELAY;
   // The first step reads the pivot row of S from offset INV_OFF and T from N_ANT - 1 later
   localparam int S_READY = int'(S_COPY) + 1 - int'(INV_OFF);
