@@ -641,11 +641,11 @@ module dh_chan_column_step
     assign next_t_en_o   = t_en_q;
     assign next_t_bank_o = t_bank_q;
 
-    assign d_o         = a_result_re;
-    assign next_s_re_o = a_result_re;
-    assign next_s_im_o = a_result_im;
-    assign next_t_re_o = b_result_re;
-    assign next_t_im_o = b_result_im;
+    assign d_o           = a_result_re;
+    assign next_s_re_o   = a_result_re;
+    assign next_s_im_o   = a_result_im;
+    assign next_t_re_o   = b_result_re;
+    assign next_t_im_o   = b_result_im;
 
     // The next pivot is real
     `DH_ASSERT(PivotReal, tok_valid_i[BASE+PERIOD] |-> (a_result_im == '0))

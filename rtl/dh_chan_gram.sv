@@ -311,8 +311,10 @@ module dh_chan_gram
       end
     end
     for (int unsigned e = 0; e < N_ELEM; e++) begin
-      level_q[0][e] <= {elem_high_q[e][0] + elem_high_q[e][1] + ELEM_HI_W'(elem_low_q[e][ELEM_LO_W]),
-                        elem_low_q[e][ELEM_LO_W-1:0]};
+      level_q[0][e] <= {
+        elem_high_q[e][0] + elem_high_q[e][1] + ELEM_HI_W'(elem_low_q[e][ELEM_LO_W]),
+        elem_low_q[e][ELEM_LO_W-1:0]
+      };
     end
     for (int unsigned level = 0; level < LEVELS; level++) begin
       for (int unsigned e = 0; e < (N_ELEM >> (level + 1)); e++) begin
@@ -331,10 +333,12 @@ module dh_chan_gram
           (ELEM_LO_W + 2)'({largest_q[ELEM_LO_W-1:0], 1'b0});
     end
     if (tok_valid_i[MAX_OFF+N_DIAG_GROUP+1]) begin
-      largest3_q <= {(ELEM_HI_W + 2)'(largest_q[ELEM_W-1:ELEM_LO_W]) +
+      largest3_q <= {
+        (ELEM_HI_W + 2)'(largest_q[ELEM_W-1:ELEM_LO_W]) +
                      (ELEM_HI_W + 2)'({largest_q[ELEM_W-1:ELEM_LO_W], 1'b0}) +
                      (ELEM_HI_W + 2)'(largest3_low_q[ELEM_LO_W+1:ELEM_LO_W]),
-                     largest3_low_q[ELEM_LO_W-1:0]};
+        largest3_low_q[ELEM_LO_W-1:0]
+      };
     end
   end
 
@@ -358,8 +362,8 @@ module dh_chan_gram
       if (tok_valid_i[SUM_OFF+g]) begin
         for (int unsigned e = 0; e < PAIRS_PER_GROUP; e++) begin
           if ((g - N_DIAG_GROUP) * PAIRS_PER_GROUP + e < N_PAIR) begin
-            pair_re_q[(g-N_DIAG_GROUP)*PAIRS_PER_GROUP+e] <= sum_q[2*e];
-            pair_im_q[(g-N_DIAG_GROUP)*PAIRS_PER_GROUP+e] <= sum_q[2*e+1];
+            pair_re_q[(g-N_DIAG_GROUP)*PAIRS_PER_GROUP+e]  <= sum_q[2*e];
+            pair_im_q[(g-N_DIAG_GROUP)*PAIRS_PER_GROUP+e]  <= sum_q[2*e+1];
             pair_neg_q[(g-N_DIAG_GROUP)*PAIRS_PER_GROUP+e] <= -sum_q[2*e+1];
           end
         end

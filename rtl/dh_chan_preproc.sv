@@ -235,29 +235,29 @@ module dh_chan_preproc
       .T_COPY     (T_COPY),
       .N_LANE     (GRAM_LANES)
   ) u_gram (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
       .tok_valid_i  (tok_valid[TOK_N-1:GRAM_OFF]),
       .tok_slot_i   (tok_slot[TOK_N-1:GRAM_OFF]),
       .scaled_h_i   (h_scaled),
       .scaled_nvar_i(nvar_scaled),
       .tone_nvar_i  (nvar_hold_q),
-      .d_o        (pivot[0]),
-      .s_wr_en_o  (s_en),
-      .s_wr_bank_o(s_bank),
-      .s_wr_re_o  (s_re),
-      .s_wr_im_o  (s_im),
-      .t_wr_en_o  (t_en),
-      .t_wr_bank_o(t_bank),
-      .t_wr_re_o  (t_re),
-      .t_wr_im_o  (t_im),
-      .perm_wr_o  (perm_wr),
-      .perm_slot_o(perm_slot),
-      .perm_o     (perm),
-      .gain_wr_o  (gain_wr),
-      .gain_slot_o(gain_slot),
-      .gain_o     (gain),
-      .inv_nvar_o (inv_nvar)
+      .d_o          (pivot[0]),
+      .s_wr_en_o    (s_en),
+      .s_wr_bank_o  (s_bank),
+      .s_wr_re_o    (s_re),
+      .s_wr_im_o    (s_im),
+      .t_wr_en_o    (t_en),
+      .t_wr_bank_o  (t_bank),
+      .t_wr_re_o    (t_re),
+      .t_wr_im_o    (t_im),
+      .perm_wr_o    (perm_wr),
+      .perm_slot_o  (perm_slot),
+      .perm_o       (perm),
+      .gain_wr_o    (gain_wr),
+      .gain_slot_o  (gain_slot),
+      .gain_o       (gain),
+      .inv_nvar_o   (inv_nvar)
   );
 
   // Column steps
@@ -465,8 +465,7 @@ module dh_chan_preproc
     return 1'b1;
   endfunction
 
-  `DH_ASSERT(ChannelScaleExact,
-             tok_valid_q[GRAM_OFF] |-> scale_exact(h_scaled, h_hold_q, bexp_q))
+  `DH_ASSERT(ChannelScaleExact, tok_valid_q[GRAM_OFF] |-> scale_exact(h_scaled, h_hold_q, bexp_q))
   `DH_ASSERT(NoiseScaleExact,
              tok_valid_q[GRAM_OFF] |-> ((nvar_scaled >> {bexp_q, 1'b0}) == nvar_hold_q))
 

@@ -150,38 +150,40 @@ module dh_chan_update #(
 
   always_ff @(posedge clk_i) begin
     // Stage 1: partial products (terms 1:0 from u.re v.re or v.im, 3:2 from u.im)
-    terms_re_q      <= {partials(u_im_i, v_im_i), partials(u_re_i, v_re_i)};
-    terms_im_q      <= {partials(u_im_i, v_re_i), partials(u_re_i, v_im_i)};
-    acc_re_q[1]    <= acc_re_i;
-    acc_im_q[1]    <= acc_im_i;
+    terms_re_q <= {partials(u_im_i, v_im_i), partials(u_re_i, v_re_i)};
+    terms_im_q <= {partials(u_im_i, v_re_i), partials(u_re_i, v_im_i)};
+    acc_re_q[1] <= acc_re_i;
+    acc_im_q[1] <= acc_im_i;
 
     // Stage 2: low chunk
-    terms2_re_q     <= terms_re_q;
-    terms2_im_q     <= terms_im_q;
-    acc_re_q[2]    <= acc_re_q[1];
-    acc_im_q[2]    <= acc_im_q[1];
-    low_re_q[0]    <= low_re[LO_W-1:0];
-    low_im_q[0]    <= low_im[LO_W-1:0];
+    terms2_re_q <= terms_re_q;
+    terms2_im_q <= terms_im_q;
+    acc_re_q[2] <= acc_re_q[1];
+    acc_im_q[2] <= acc_im_q[1];
+    low_re_q[0] <= low_re[LO_W-1:0];
+    low_im_q[0] <= low_im[LO_W-1:0];
     low_carry_re_q <= CARRY_W'(low_re >>> LO_W);
     low_carry_im_q <= CARRY_W'(low_im >>> LO_W);
 
     // Stage 3: middle chunk
-    terms3_re_q     <= terms2_re_q;
-    terms3_im_q     <= terms2_im_q;
-    acc_re_q[3]    <= acc_re_q[2];
-    acc_im_q[3]    <= acc_im_q[2];
-    low_re_q[1]    <= low_re_q[0];
-    low_im_q[1]    <= low_im_q[0];
-    mid_re_q       <= mid_re[MID_W-1:0];
-    mid_im_q       <= mid_im[MID_W-1:0];
+    terms3_re_q <= terms2_re_q;
+    terms3_im_q <= terms2_im_q;
+    acc_re_q[3] <= acc_re_q[2];
+    acc_im_q[3] <= acc_im_q[2];
+    low_re_q[1] <= low_re_q[0];
+    low_im_q[1] <= low_im_q[0];
+    mid_re_q <= mid_re[MID_W-1:0];
+    mid_im_q <= mid_im[MID_W-1:0];
     mid_carry_re_q <= CARRY_W'(mid_re >>> MID_W);
     mid_carry_im_q <= CARRY_W'(mid_im >>> MID_W);
 
     // Stage 4: high chunk
-    result_re_q    <= {high_sum(acc_re_q[3], terms3_re_q, MINUS_RE, mid_carry_re_q), mid_re_q,
-                       low_re_q[1]};
-    result_im_q    <= {high_sum(acc_im_q[3], terms3_im_q, MINUS_IM, mid_carry_im_q), mid_im_q,
-                       low_im_q[1]};
+    result_re_q <= {
+      high_sum(acc_re_q[3], terms3_re_q, MINUS_RE, mid_carry_re_q), mid_re_q, low_re_q[1]
+    };
+    result_im_q <= {
+      high_sum(acc_im_q[3], terms3_im_q, MINUS_IM, mid_carry_im_q), mid_im_q, low_im_q[1]
+    };
   end
 
   assign result_re_o = result_re_q;

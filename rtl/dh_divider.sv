@@ -46,10 +46,9 @@ module dh_divider #(
   assign dividend_ext = EXT_W'(dividend_i);
 
   // One digit: trial subtractions of d, 2d and 3d, and the largest multiple that fits
-  function automatic logic [DIVISOR_W+1:0] digit_step(input logic [DIVISOR_W-1:0] rem,
-                                                      input logic [1:0] bits,
-                                                      input logic [DIVISOR_W-1:0] divisor,
-                                                      input logic [DIVISOR_W+1:0] divisor3);
+  function automatic logic [DIVISOR_W+1:0] digit_step(
+      input logic [DIVISOR_W-1:0] rem, input logic [1:0] bits, input logic [DIVISOR_W-1:0] divisor,
+      input logic [DIVISOR_W+1:0] divisor3);
     logic [TRIAL_W-1:0] shifted;
     logic [TRIAL_W-1:0] trial1;
     logic [TRIAL_W-1:0] trial2;
@@ -70,9 +69,9 @@ module dh_divider #(
 
   // The first digit comes from the fresh operands in the start cycle, and the others from the
   // registers alone, so no start select sits ahead of the running trial subtractions
-  assign {first_digit, first_rem} = digit_step(dividend_ext[EXT_W-1:QUOTIENT_W],
-                                               dividend_ext[QUOTIENT_W-1-:2], divisor_i,
-                                               divisor3_i);
+  assign {first_digit, first_rem} = digit_step(
+      dividend_ext[EXT_W-1:QUOTIENT_W], dividend_ext[QUOTIENT_W-1-:2], divisor_i, divisor3_i
+  );
   assign {step_digit, step_rem} = digit_step(rem_q, low_q[QUOTIENT_W-1-:2], divisor_q, divisor3_q);
 
   // Step counter
