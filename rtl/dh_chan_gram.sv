@@ -24,7 +24,9 @@ module dh_chan_gram
     input  logic                                           rst_ni,
     input  logic        [      TOK_N-1:0]                  tok_valid_i,
     input  logic        [      TOK_N-1:0][TONE_SLOT_W-1:0] tok_slot_i,
-    input  dh_iq_t      [      N_ANT-1:0][      N_ANT-1:0] tone_h_i,
+    // channel and noise scaled by the block exponent, and the noise as received
+    input  dh_iq_t      [      N_ANT-1:0][      N_ANT-1:0] scaled_h_i,
+    input  logic        [     NVAR_W-1:0]                  scaled_nvar_i,
     input  logic        [     NVAR_W-1:0]                  tone_nvar_i,
     // first pivot at SUM_OFF + N_ANT / N_LANE + 1
     output logic signed [        S_W-1:0]                  d_o,
@@ -65,12 +67,13 @@ module dh_chan_gram
   localparam int unsigned ENERGY_W = 32 + $clog2(N_ANT);
   localparam int unsigned DIVIDEND_W = ENERGY_W + 12;
   localparam int unsigned GAIN_Q_W = 24;
-  // Operands are registered at 1 + group, products one cycle later, lane sums three after that
+  // Operands are registered at 1 + group, products one cycle later, lane sums and element
+  // energies two cycles after that
   localparam int unsigned SUM_OFF = 5;
   localparam int unsigned PIVOT_OFF = SUM_OFF + N_DIAG_GROUP + 1;
   localparam int unsigned S_COPY = SUM_OFF + N_GROUP;
-  localparam int unsigned MAX_OFF = SUM_OFF - 1 + LEVELS;
-  localparam int unsigned START_OFF = MAX_OFF + N_DIAG_GROUP + 1;
+  localparam int unsigned MAX_OFF = SUM_OFF + LEVELS;
+  localparam int unsigned START_OFF = MAX_OFF + N_DIAG_GROUP + 2;
   localparam int unsigned GAIN_START = (START_OFF > PIVOT_OFF + 1) ? START_OFF : PIVOT_OFF + 1;
   localparam int unsigned GAIN_OFF = GAIN_START + GAIN_Q_W / 2;
 
@@ -123,13 +126,15 @@ module dh_chan_gram
 
   // Input hold
   dh_iq_t [ N_ANT-1:0][N_ANT-1:0] h_q;
+  logic   [NVAR_W-1:0]            noise_q;
   logic   [NVAR_W-1:0]            nvar_q;
   logic   [NVAR_W+1:0]            nvar3_q;
 
   always_ff @(posedge clk_i) begin
     if (tok_valid_i[0]) begin
-      h_q    <= tone_h_i;
-      nvar_q <= tone_nvar_i;
+      h_q     <= scaled_h_i;
+      noise_q <= scaled_nvar_i;
+      nvar_q  <= tone_nvar_i;
     end
     if (tok_valid_i[1]) begin
       nvar3_q <= (NVAR_W + 2)'(nvar_q) * (NVAR_W + 2)'(3);
@@ -262,7 +267,7 @@ module dh_chan_gram
       for (int unsigned p = 0; p < N_PROD; p++) begin
         term[lane][p] = minus_q[lane][p] ? -G_W'(prod_q[lane][p]) : G_W'(prod_q[lane][p]);
       end
-      term[lane][N_PROD] = diag_q ? G_W'({nvar_q, 10'b0}) : '0;
+      term[lane][N_PROD] = diag_q ? G_W'({noise_q, 10'b0}) : '0;
     end
   end
 
@@ -285,16 +290,31 @@ module dh_chan_gram
     end
   end
 
-  // Element energies and their maximum
+  // Element energies in two chunks, and their maximum
+  localparam int unsigned ELEM_LO_W = ELEM_W / 2;
+  localparam int unsigned ELEM_HI_W = ELEM_W - ELEM_LO_W;
+
+  logic [ELEM_LO_W:0] elem_low_q[N_ELEM];
+  logic [ELEM_HI_W-1:0] elem_high_q[N_ELEM][2];
   logic [ELEM_W-1:0] level_q[LEVELS+1][N_ELEM];
   logic [ELEM_W-1:0] largest_q;
   logic [ELEM_W+1:0] largest3_q;
+  logic [ELEM_LO_W+1:0] largest3_low_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned lane = 0; lane < N_LANE; lane++) begin
       for (int unsigned r = 0; r < N_ANT; r++) begin
-        level_q[0][lane*N_ANT+r] <= ELEM_W'(prod_q[lane][2*r]) + ELEM_W'(prod_q[lane][2*r+1]);
+        elem_low_q[lane*N_ANT+r] <= (ELEM_LO_W + 1)'(prod_q[lane][2*r][ELEM_LO_W-1:0]) +
+            (ELEM_LO_W + 1)'(prod_q[lane][2*r+1][ELEM_LO_W-1:0]);
+        elem_high_q[lane*N_ANT+r][0] <= prod_q[lane][2*r][ELEM_W-1:ELEM_LO_W];
+        elem_high_q[lane*N_ANT+r][1] <= prod_q[lane][2*r+1][ELEM_W-1:ELEM_LO_W];
       end
+    end
+    for (int unsigned e = 0; e < N_ELEM; e++) begin
+      level_q[0][e] <= {
+        elem_high_q[e][0] + elem_high_q[e][1] + ELEM_HI_W'(elem_low_q[e][ELEM_LO_W]),
+        elem_low_q[e][ELEM_LO_W-1:0]
+      };
     end
     for (int unsigned level = 0; level < LEVELS; level++) begin
       for (int unsigned e = 0; e < (N_ELEM >> (level + 1)); e++) begin
@@ -307,8 +327,18 @@ module dh_chan_gram
         largest_q <= level_q[LEVELS][0];
       end
     end
+    // Three times the maximum, low chunk first
     if (tok_valid_i[MAX_OFF+N_DIAG_GROUP]) begin
-      largest3_q <= (ELEM_W + 2)'(largest_q) * (ELEM_W + 2)'(3);
+      largest3_low_q <= (ELEM_LO_W + 2)'(largest_q[ELEM_LO_W-1:0]) +
+          (ELEM_LO_W + 2)'({largest_q[ELEM_LO_W-1:0], 1'b0});
+    end
+    if (tok_valid_i[MAX_OFF+N_DIAG_GROUP+1]) begin
+      largest3_q <= {
+        (ELEM_HI_W + 2)'(largest_q[ELEM_W-1:ELEM_LO_W]) +
+                     (ELEM_HI_W + 2)'({largest_q[ELEM_W-1:ELEM_LO_W], 1'b0}) +
+                     (ELEM_HI_W + 2)'(largest3_low_q[ELEM_LO_W+1:ELEM_LO_W]),
+        largest3_low_q[ELEM_LO_W-1:0]
+      };
     end
   end
 
@@ -317,13 +347,14 @@ module dh_chan_gram
   logic        [ENERGY_W-1:0] energy_q   [ N_ANT];
   logic signed [     G_W-1:0] pair_re_q  [N_PAIR];
   logic signed [     G_W-1:0] pair_im_q  [N_PAIR];
+  logic signed [     G_W-1:0] pair_neg_q [N_PAIR];
 
   always_ff @(posedge clk_i) begin
     for (int unsigned g = 0; g < N_DIAG_GROUP; g++) begin
       if (tok_valid_i[SUM_OFF+g]) begin
         for (int unsigned lane = 0; lane < N_LANE; lane++) begin
           diag_hold_q[g*N_LANE+lane] <= sum_q[lane];
-          energy_q[g*N_LANE+lane]    <= ENERGY_W'(sum_q[lane] - G_W'({nvar_q, 10'b0}));
+          energy_q[g*N_LANE+lane]    <= ENERGY_W'(sum_q[lane] - G_W'({noise_q, 10'b0}));
         end
       end
     end
@@ -331,8 +362,9 @@ module dh_chan_gram
       if (tok_valid_i[SUM_OFF+g]) begin
         for (int unsigned e = 0; e < PAIRS_PER_GROUP; e++) begin
           if ((g - N_DIAG_GROUP) * PAIRS_PER_GROUP + e < N_PAIR) begin
-            pair_re_q[(g-N_DIAG_GROUP)*PAIRS_PER_GROUP+e] <= sum_q[2*e];
-            pair_im_q[(g-N_DIAG_GROUP)*PAIRS_PER_GROUP+e] <= sum_q[2*e+1];
+            pair_re_q[(g-N_DIAG_GROUP)*PAIRS_PER_GROUP+e]  <= sum_q[2*e];
+            pair_im_q[(g-N_DIAG_GROUP)*PAIRS_PER_GROUP+e]  <= sum_q[2*e+1];
+            pair_neg_q[(g-N_DIAG_GROUP)*PAIRS_PER_GROUP+e] <= -sum_q[2*e+1];
           end
         end
       end
@@ -402,7 +434,8 @@ module dh_chan_gram
   assign perm_slot_o = tok_slot_i[PIVOT_OFF];
   assign perm_o = perm_q;
 
-  // Full Hermitian Gram matrix in stream order
+  // Full Hermitian Gram matrix in stream order; the lower triangle's imaginary parts are negated as
+  // the pairs complete, which keeps the negation off the copy into the first step
   logic signed [G_W-1:0] full_re[N_ANT][N_ANT];
   logic signed [G_W-1:0] full_im[N_ANT][N_ANT];
 
@@ -414,7 +447,7 @@ module dh_chan_gram
         full_re[a][b] = pair_re_q[pair_index(a, b)];
         full_im[a][b] = pair_im_q[pair_index(a, b)];
         full_re[b][a] = pair_re_q[pair_index(a, b)];
-        full_im[b][a] = -pair_im_q[pair_index(a, b)];
+        full_im[b][a] = pair_neg_q[pair_index(a, b)];
       end
     end
   end
