@@ -71,6 +71,7 @@ package dh_pkg;
   parameter int unsigned SYM_W = 5;
   parameter int unsigned CORR_W = 20;
   parameter int unsigned THR_W = 16;
+  parameter int unsigned BEXP_W = 4;
 
   parameter logic [MET_W-1:0] MET_MAX = '1;
   parameter logic [INVN_W-1:0] INVN_MAX = '1;
@@ -147,6 +148,7 @@ package dh_pkg;
 
   // Channel record, in layer order (layer N_ANT-1 is the root)
   typedef struct packed {
+    logic [BEXP_W-1:0]                 bexp;
     logic [INVN_W-1:0]                 inv_nvar;
     logic [NVAR_W-1:0]                 nvar;
     logic [N_ANT-1:0][GAIN_W-1:0]      gain;

@@ -30,12 +30,20 @@ module dh_rotate_preest
 
   // Taps: cycles after a layer's issue at which each step sees it
   localparam int unsigned TapZProd = 0;
-  localparam int unsigned TapZRound = 2;
   localparam int unsigned TapScale = 3;
-  localparam int unsigned TapRatio = 4;
-  localparam int unsigned TapGrid = 5;
-  localparam int unsigned TapWrite = 6;
+  localparam int unsigned TapZtSum = 4;
+  localparam int unsigned TapShift = 5;
+  localparam int unsigned TapGrid = 6;
+  localparam int unsigned TapWrite = 7;
   localparam int unsigned NumTaps = TapWrite + 1;
+  // Weight and correction steps
+  localparam int unsigned TapSquare = 2;
+  localparam int unsigned TapWtProd = 4;
+  localparam int unsigned TapWtHigh = 6;
+  localparam int unsigned TapCorrProd = 5;
+  // Last tap that reads the held record, and the taps that see the layer's side values
+  localparam int unsigned TapLastRead = 4;
+  localparam int unsigned TapSideLast = TapGrid;
 
   // Cycles from rec_valid_i to param_valid_o
   localparam int unsigned Latency = TapWrite + N_ANT + 1;
@@ -50,6 +58,7 @@ module dh_rotate_preest
   localparam int unsigned InvHiW = INVR_W - InvLoW;
   localparam int unsigned ZtPartW = Z_W + InvHiW + 1;
   localparam int unsigned ZtFullW = Z_W + INVR_W + 1;
+  localparam int unsigned ZtShiftW = $clog2(16 + 1);
   localparam int unsigned RhoPartW = RO_W + InvHiW + 1;
   localparam int unsigned RhoFullW = RO_W + INVR_W + 1;
 
@@ -65,7 +74,8 @@ module dh_rotate_preest
   localparam int unsigned RhogPartW = RHO_W + KrHiW + 1;
   localparam int unsigned RhogFullW = RHO_W + KrW + 1;
 
-  // Weight r_ii^2 ia2 and correction nvar ia2, ia2 split into halves
+  // Weight r_ii^2 ia2 and correction nvar ia2, ia2 split into halves. The weight's rounding point
+  // 28 + 2 bexp lies at or above WtSplit, so the bits below it only pass a carry up.
   localparam int unsigned Ia2W = 20;
   localparam int unsigned Ia2LoW = Ia2W / 2;
   localparam int unsigned Ia2HiW = Ia2W - Ia2LoW;
@@ -74,9 +84,10 @@ module dh_rotate_preest
   localparam int unsigned SqPartW = RD_W + RdHiW;
   localparam int unsigned SqW = 2 * RD_W;
   localparam int unsigned WtPartW = SqW + Ia2HiW;
-  localparam int unsigned WtShift = 28;
-  localparam int unsigned WtLowW = WtShift + 2;
-  localparam int unsigned WtHighW = WtPartW + Ia2LoW - WtShift + 1;
+  localparam int unsigned WtSplit = 27;
+  localparam int unsigned WtLowW = WtSplit + 1;
+  localparam int unsigned WtHighW = SqW + Ia2W - WtSplit + 2;
+  localparam int unsigned WtShiftW = $clog2(2 * (2 ** BEXP_W - 1) + 2);
   localparam int unsigned CorrPartW = NVAR_W + Ia2HiW;
   localparam int unsigned CorrFullW = NVAR_W + Ia2W + 1;
   localparam int unsigned CorrShift = 16;
@@ -90,9 +101,10 @@ module dh_rotate_preest
     return x[Z_W-1:0];
   endfunction
 
-  function automatic logic signed [ZT_W-1:0] sat_zt(input logic signed [ZtFullW-17:0] x);
-    if (x > (ZtFullW - 16)'((1 << (ZT_W - 1)) - 1)) return {1'b0, {(ZT_W - 1) {1'b1}}};
-    if (x < -(ZtFullW - 16)'(1 << (ZT_W - 1))) return {1'b1, {(ZT_W - 1) {1'b0}}};
+  // The shift by at least one leaves the top bit a copy of the sign
+  function automatic logic signed [ZT_W-1:0] sat_zt(input logic signed [ZtFullW-2:0] x);
+    if (x > (ZtFullW - 1)'((1 << (ZT_W - 1)) - 1)) return {1'b0, {(ZT_W - 1) {1'b1}}};
+    if (x < -(ZtFullW - 1)'(1 << (ZT_W - 1))) return {1'b1, {(ZT_W - 1) {1'b0}}};
     return x[ZT_W-1:0];
   endfunction
 
@@ -125,22 +137,26 @@ module dh_rotate_preest
   endfunction
 
   // Vector store
-  dh_iq_t       [      N_ANT-1:0] y_mem         [LOCAL_SLOTS];
-  dh_cfg_t                        cfg_mem       [LOCAL_SLOTS];
+  dh_iq_t       [      N_ANT-1:0] y_mem         [  LOCAL_SLOTS];
+  dh_cfg_t                        cfg_mem       [  LOCAL_SLOTS];
   logic         [LOCAL_SLOTS-1:0] pending_q;
   logic         [LOCAL_SLOTS-1:0] pending_d;
 
-  // Held record
+  // Held record. Each multiplier of z reads its own copy of y, and synthesis must not merge the copies
+  // back, because the shared register would drive twice the load.
   dh_chan_rec_t                   hold_rec_q;
-  dh_iq_t       [      N_ANT-1:0] hold_y_q;
+  (* keep *)dh_iq_t       [      N_ANT-1:0] hold_y_a_q;
+  (* keep *)dh_iq_t       [      N_ANT-1:0] hold_y_b_q;
   dh_cfg_t                        hold_cfg_q;
   dh_err_e                        hold_err_q;
   logic         [     SLOT_W-1:0] hold_slot_q;
   mod_vec_t                       hold_mods;
 
-  // Layer sequence
+  // Layer sequence, with the layer's modulation and the tone's exponent beside it
   logic         [    NumTaps-1:0] tap_valid_q;
-  logic         [      ANT_W-1:0] tap_layer_q   [    NumTaps];
+  logic         [      ANT_W-1:0] tap_layer_q   [      NumTaps];
+  dh_mod_e                        side_mod_q    [1:TapSideLast];
+  logic         [     BEXP_W-1:0] side_bexp_q   [1:TapSideLast];
   logic                           issue_valid_d;
   logic         [      ANT_W-1:0] issue_layer_d;
 
@@ -164,7 +180,8 @@ module dh_rotate_preest
   always_ff @(posedge clk_i) begin
     if (rec_valid_i) begin
       hold_rec_q  <= rec_i;
-      hold_y_q    <= y_mem[rec_slot_i[LSLOT_W-1:0]];
+      hold_y_a_q  <= y_mem[rec_slot_i[LSLOT_W-1:0]];
+      hold_y_b_q  <= y_mem[rec_slot_i[LSLOT_W-1:0]];
       hold_cfg_q  <= cfg_mem[rec_slot_i[LSLOT_W-1:0]];
       hold_err_q  <= rec_err_i;
       hold_slot_q <= rec_slot_i;
@@ -210,7 +227,17 @@ module dh_rotate_preest
     end
   end
 
-  // z = Q^H y, zt = rnd(z inv_r), ztg = rnd(zt ka)
+  // Later taps take the modulation and the exponent from here rather than from the held record
+  always_ff @(posedge clk_i) begin
+    side_mod_q[1]  <= dh_mod_e'(hold_mods[tap_layer_q[0]]);
+    side_bexp_q[1] <= hold_rec_q.bexp;
+    for (int t = 2; t <= TapSideLast; t++) begin
+      side_mod_q[t]  <= side_mod_q[t-1];
+      side_bexp_q[t] <= side_bexp_q[t-1];
+    end
+  end
+
+  // z = Q^H y
 
   logic signed [ZProdW-1:0] z_ac_q[N_ANT];
   logic signed [ZProdW-1:0] z_bd_q[N_ANT];
@@ -229,14 +256,12 @@ module dh_rotate_preest
   // Complex products
   always_ff @(posedge clk_i) begin
     for (int r = 0; r < N_ANT; r++) begin
-      dh_q_t  q;
-      dh_iq_t y;
+      dh_q_t q;
       q = hold_rec_q.qh[0][r];
-      y = hold_y_q[r];
-      z_ac_q[r] <= ZProdW'(q.re) * ZProdW'(y.re);
-      z_bd_q[r] <= ZProdW'(q.im) * ZProdW'(y.im);
-      z_ad_q[r] <= ZProdW'(q.re) * ZProdW'(y.im);
-      z_bc_q[r] <= ZProdW'(q.im) * ZProdW'(y.re);
+      z_ac_q[r] <= ZProdW'(q.re) * ZProdW'(hold_y_a_q[r].re);
+      z_ad_q[r] <= ZProdW'(q.re) * ZProdW'(hold_y_a_q[r].im);
+      z_bd_q[r] <= ZProdW'(q.im) * ZProdW'(hold_y_b_q[r].im);
+      z_bc_q[r] <= ZProdW'(q.im) * ZProdW'(hold_y_b_q[r].re);
     end
   end
 
@@ -265,47 +290,61 @@ module dh_rotate_preest
     z_im_q <= sat_z(z_sum_im[ZAccW-1:14]);
   end
 
-  // Scale by 1/r_ii
-  logic [INVR_W-1:0] scale_inv_r_q;
+  // zt = sat(rnd(z inv_r, 16 - bexp), 24)
+
+  (* keep *) logic [INVR_W-1:0] zt_inv_re_q;
+  (* keep *) logic [INVR_W-1:0] zt_inv_im_q;
   logic signed [ZtPartW-1:0] zt_lo_re_q;
   logic signed [ZtPartW-1:0] zt_hi_re_q;
   logic signed [ZtPartW-1:0] zt_lo_im_q;
   logic signed [ZtPartW-1:0] zt_hi_im_q;
-  logic signed [ZtPartW-1:0] inv_lo_ext;
-  logic signed [ZtPartW-1:0] inv_hi_ext;
+  logic [15:0] zt_round_q;
+  logic signed [ZtFullW-1:0] zt_sum_re_q;
+  logic signed [ZtFullW-1:0] zt_sum_im_q;
+  (* keep *) logic [ZtShiftW-1:0] zt_shift_re_q;
+  (* keep *) logic [ZtShiftW-1:0] zt_shift_im_q;
+  // The low bits of the shifted sums are always dropped by the saturation's narrower result
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [ZtFullW-1:0] zt_full_re;
-  logic signed [ZtFullW-1:0] zt_full_im;
+  logic signed [ZtFullW-1:0] zt_shifted_re;
+  logic signed [ZtFullW-1:0] zt_shifted_im;
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [ZT_W-1:0] zt_re_q;
   logic signed [ZT_W-1:0] zt_im_q;
 
   always_ff @(posedge clk_i) begin
-    scale_inv_r_q <= hold_rec_q.inv_r[tap_layer_q[TapScale-1]];
+    zt_inv_re_q <= hold_rec_q.inv_r[tap_layer_q[TapScale-1]];
+    zt_inv_im_q <= hold_rec_q.inv_r[tap_layer_q[TapScale-1]];
   end
-
-  assign inv_lo_ext = ZtPartW'({1'b0, scale_inv_r_q[InvLoW-1:0]});
-  assign inv_hi_ext = ZtPartW'({1'b0, scale_inv_r_q[INVR_W-1:InvLoW]});
 
   always_ff @(posedge clk_i) begin
-    zt_lo_re_q <= ZtPartW'(z_re_q) * inv_lo_ext;
-    zt_hi_re_q <= ZtPartW'(z_re_q) * inv_hi_ext;
-    zt_lo_im_q <= ZtPartW'(z_im_q) * inv_lo_ext;
-    zt_hi_im_q <= ZtPartW'(z_im_q) * inv_hi_ext;
+    zt_lo_re_q <= ZtPartW'(z_re_q) * ZtPartW'($signed({1'b0, zt_inv_re_q[InvLoW-1:0]}));
+    zt_hi_re_q <= ZtPartW'(z_re_q) * ZtPartW'($signed({1'b0, zt_inv_re_q[INVR_W-1:InvLoW]}));
+    zt_lo_im_q <= ZtPartW'(z_im_q) * ZtPartW'($signed({1'b0, zt_inv_im_q[InvLoW-1:0]}));
+    zt_hi_im_q <= ZtPartW'(z_im_q) * ZtPartW'($signed({1'b0, zt_inv_im_q[INVR_W-1:InvLoW]}));
+    zt_round_q <= 16'(1) << (15 - int'(side_bexp_q[TapZtSum-1]));
   end
 
-  assign zt_full_re = (ZtFullW'(zt_hi_re_q) <<< InvLoW) + ZtFullW'(zt_lo_re_q) + ZtFullW'(1 << 15);
-  assign zt_full_im = (ZtFullW'(zt_hi_im_q) <<< InvLoW) + ZtFullW'(zt_lo_im_q) + ZtFullW'(1 << 15);
+  // Rounding constant 2^(15 - bexp) joins the sum of the halves
+  always_ff @(posedge clk_i) begin
+    zt_sum_re_q <= (ZtFullW'(zt_hi_re_q) <<< InvLoW) + ZtFullW'(zt_lo_re_q) + ZtFullW'(zt_round_q);
+    zt_sum_im_q <= (ZtFullW'(zt_hi_im_q) <<< InvLoW) + ZtFullW'(zt_lo_im_q) + ZtFullW'(zt_round_q);
+    zt_shift_re_q <= ZtShiftW'(16 - int'(side_bexp_q[TapShift-1]));
+    zt_shift_im_q <= ZtShiftW'(16 - int'(side_bexp_q[TapShift-1]));
+  end
+
+  // Barrel shift and saturation, in a stage of their own
+  assign zt_shifted_re = zt_sum_re_q >>> zt_shift_re_q;
+  assign zt_shifted_im = zt_sum_im_q >>> zt_shift_im_q;
 
   always_ff @(posedge clk_i) begin
-    zt_re_q <= sat_zt(zt_full_re[ZtFullW-1:16]);
-    zt_im_q <= sat_zt(zt_full_im[ZtFullW-1:16]);
+    zt_re_q <= sat_zt(zt_shifted_re[ZtFullW-2:0]);
+    zt_im_q <= sat_zt(zt_shifted_im[ZtFullW-2:0]);
   end
 
-  // Scale to the layer's grid
-  logic [KaW-1:0] grid_ka_q;
-  logic signed [ZtgPartW-1:0] ka_lo_ext;
-  logic signed [ZtgPartW-1:0] ka_hi_ext;
+  // ztg = sat(rnd(zt ka, 16), 24)
+
+  (* keep *) logic [KaW-1:0] grid_ka_re_q;
+  (* keep *) logic [KaW-1:0] grid_ka_im_q;
   logic signed [ZtgPartW-1:0] ztg_lo_re_q;
   logic signed [ZtgPartW-1:0] ztg_hi_re_q;
   logic signed [ZtgPartW-1:0] ztg_lo_im_q;
@@ -317,17 +356,15 @@ module dh_rotate_preest
   dh_cplx_e_t ztg_d;
 
   always_ff @(posedge clk_i) begin
-    grid_ka_q <= grid_scale(dh_mod_e'(hold_mods[tap_layer_q[TapGrid-1]]));
+    grid_ka_re_q <= grid_scale(side_mod_q[TapGrid-1]);
+    grid_ka_im_q <= grid_scale(side_mod_q[TapGrid-1]);
   end
 
-  assign ka_lo_ext = ZtgPartW'({1'b0, grid_ka_q[KaLoW-1:0]});
-  assign ka_hi_ext = ZtgPartW'({1'b0, grid_ka_q[KaW-1:KaLoW]});
-
   always_ff @(posedge clk_i) begin
-    ztg_lo_re_q <= ZtgPartW'(zt_re_q) * ka_lo_ext;
-    ztg_hi_re_q <= ZtgPartW'(zt_re_q) * ka_hi_ext;
-    ztg_lo_im_q <= ZtgPartW'(zt_im_q) * ka_lo_ext;
-    ztg_hi_im_q <= ZtgPartW'(zt_im_q) * ka_hi_ext;
+    ztg_lo_re_q <= ZtgPartW'(zt_re_q) * ZtgPartW'($signed({1'b0, grid_ka_re_q[KaLoW-1:0]}));
+    ztg_hi_re_q <= ZtgPartW'(zt_re_q) * ZtgPartW'($signed({1'b0, grid_ka_re_q[KaW-1:KaLoW]}));
+    ztg_lo_im_q <= ZtgPartW'(zt_im_q) * ZtgPartW'($signed({1'b0, grid_ka_im_q[KaLoW-1:0]}));
+    ztg_hi_im_q <= ZtgPartW'(zt_im_q) * ZtgPartW'($signed({1'b0, grid_ka_im_q[KaW-1:KaLoW]}));
   end
 
   assign ztg_full_re = (ZtgFullW'(ztg_hi_re_q) <<< KaLoW) + ZtgFullW'(ztg_lo_re_q) + ZtgFullW'(1 << 15);
@@ -339,10 +376,11 @@ module dh_rotate_preest
 
   dh_roff_t [N_ANT-2:0] ratio_roff;
   dh_roff_t [N_ANT-2:0] ratio_roff_q;
+  (* keep *) logic [INVR_W-1:0] rho_inv_re_q[N_ANT-1];
+  (* keep *) logic [INVR_W-1:0] rho_inv_im_q[N_ANT-1];
   logic [KrW-1:0] ratio_kr[N_ANT-1];
-  logic [KrW-1:0] ratio_kr_q[N_ANT-1];
-  logic signed [RhoPartW-1:0] rinv_lo_ext;
-  logic signed [RhoPartW-1:0] rinv_hi_ext;
+  (* keep *) logic [KrW-1:0] ratio_kr_re_q[N_ANT-1];
+  (* keep *) logic [KrW-1:0] ratio_kr_im_q[N_ANT-1];
   logic signed [RhoPartW-1:0] rho_lo_re_q[N_ANT-1];
   logic signed [RhoPartW-1:0] rho_hi_re_q[N_ANT-1];
   logic signed [RhoPartW-1:0] rho_lo_im_q[N_ANT-1];
@@ -353,7 +391,7 @@ module dh_rotate_preest
   logic signed [RhogPartW-1:0] rhog_hi_re_q[N_ANT-1];
   logic signed [RhogPartW-1:0] rhog_lo_im_q[N_ANT-1];
   logic signed [RhogPartW-1:0] rhog_hi_im_q[N_ANT-1];
-  dh_rhog_t [N_ANT-2:0] rhog_d;
+  dh_rhog_t [N_ANT-2:0] rhog_q;
 
   always_comb begin
     ratio_roff = '0;
@@ -366,15 +404,28 @@ module dh_rotate_preest
     end
   end
 
-  assign rinv_lo_ext = RhoPartW'({1'b0, scale_inv_r_q[InvLoW-1:0]});
-  assign rinv_hi_ext = RhoPartW'({1'b0, scale_inv_r_q[INVR_W-1:InvLoW]});
+  always_ff @(posedge clk_i) begin
+    ratio_roff_q <= ratio_roff;
+    for (int k = 0; k < N_ANT - 1; k++) begin
+      rho_inv_re_q[k] <= hold_rec_q.inv_r[tap_layer_q[TapScale-1]];
+      rho_inv_im_q[k] <= hold_rec_q.inv_r[tap_layer_q[TapScale-1]];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < N_ANT - 1; k++) begin
-      rho_lo_re_q[k] <= RhoPartW'(ratio_roff_q[k].re) * rinv_lo_ext;
-      rho_hi_re_q[k] <= RhoPartW'(ratio_roff_q[k].re) * rinv_hi_ext;
-      rho_lo_im_q[k] <= RhoPartW'(ratio_roff_q[k].im) * rinv_lo_ext;
-      rho_hi_im_q[k] <= RhoPartW'(ratio_roff_q[k].im) * rinv_hi_ext;
+      rho_lo_re_q[k] <= RhoPartW'(ratio_roff_q[k].re) * RhoPartW'($signed(
+          {1'b0, rho_inv_re_q[k][InvLoW-1:0]}
+      ));
+      rho_hi_re_q[k] <= RhoPartW'(ratio_roff_q[k].re) * RhoPartW'($signed(
+          {1'b0, rho_inv_re_q[k][INVR_W-1:InvLoW]}
+      ));
+      rho_lo_im_q[k] <= RhoPartW'(ratio_roff_q[k].im) * RhoPartW'($signed(
+          {1'b0, rho_inv_im_q[k][InvLoW-1:0]}
+      ));
+      rho_hi_im_q[k] <= RhoPartW'(ratio_roff_q[k].im) * RhoPartW'($signed(
+          {1'b0, rho_inv_im_q[k][INVR_W-1:InvLoW]}
+      ));
     end
   end
 
@@ -398,7 +449,7 @@ module dh_rotate_preest
     for (int k = 0; k < N_ANT - 1; k++) begin
       ratio_kr[k] = '0;
       for (int li = 0; li + 1 + k < N_ANT; li++) begin
-        if (int'(tap_layer_q[TapGrid-1]) == li) begin
+        if (int'(tap_layer_q[TapShift-1]) == li) begin
           ratio_kr[k] = scale_ratio(dh_mod_e'(hold_mods[li]), dh_mod_e'(hold_mods[li+1+k]));
         end
       end
@@ -406,24 +457,28 @@ module dh_rotate_preest
   end
 
   always_ff @(posedge clk_i) begin
-    ratio_roff_q <= ratio_roff;
-    ratio_kr_q   <= ratio_kr;
+    ratio_kr_re_q <= ratio_kr;
+    ratio_kr_im_q <= ratio_kr;
   end
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < N_ANT - 1; k++) begin
-      logic signed [RhogPartW-1:0] kr_lo_ext;
-      logic signed [RhogPartW-1:0] kr_hi_ext;
-      kr_lo_ext = RhogPartW'({1'b0, ratio_kr_q[k][KrLoW-1:0]});
-      kr_hi_ext = RhogPartW'({1'b0, ratio_kr_q[k][KrW-1:KrLoW]});
-      rhog_lo_re_q[k] <= RhogPartW'(rho_re_q[k]) * kr_lo_ext;
-      rhog_hi_re_q[k] <= RhogPartW'(rho_re_q[k]) * kr_hi_ext;
-      rhog_lo_im_q[k] <= RhogPartW'(rho_im_q[k]) * kr_lo_ext;
-      rhog_hi_im_q[k] <= RhogPartW'(rho_im_q[k]) * kr_hi_ext;
+      rhog_lo_re_q[k] <= RhogPartW'(rho_re_q[k]) * RhogPartW'($signed(
+          {1'b0, ratio_kr_re_q[k][KrLoW-1:0]}
+      ));
+      rhog_hi_re_q[k] <= RhogPartW'(rho_re_q[k]) * RhogPartW'($signed(
+          {1'b0, ratio_kr_re_q[k][KrW-1:KrLoW]}
+      ));
+      rhog_lo_im_q[k] <= RhogPartW'(rho_im_q[k]) * RhogPartW'($signed(
+          {1'b0, ratio_kr_im_q[k][KrLoW-1:0]}
+      ));
+      rhog_hi_im_q[k] <= RhogPartW'(rho_im_q[k]) * RhogPartW'($signed(
+          {1'b0, ratio_kr_im_q[k][KrW-1:KrLoW]}
+      ));
     end
   end
 
-  always_comb begin
+  always_ff @(posedge clk_i) begin
     for (int k = 0; k < N_ANT - 1; k++) begin
       /* verilator lint_off UNUSEDSIGNAL */
       logic signed [RhogFullW-1:0] full_re;
@@ -433,72 +488,93 @@ module dh_rotate_preest
           + RhogFullW'(1 << 13);
       full_im = (RhogFullW'(rhog_hi_im_q[k]) <<< KrLoW) + RhogFullW'(rhog_lo_im_q[k])
           + RhogFullW'(1 << 13);
-      rhog_d[k].re = sat_rhog(full_re[RhogFullW-1:14]);
-      rhog_d[k].im = sat_rhog(full_im[RhogFullW-1:14]);
+      rhog_q[k].re <= sat_rhog(full_re[RhogFullW-1:14]);
+      rhog_q[k].im <= sat_rhog(full_im[RhogFullW-1:14]);
     end
   end
 
-  // weight = usat(rnd(r_diag^2 ia2, 28), 24), corr = usat(rnd(nvar ia2, 16), 20)
+  // weight = usat(rnd(r_diag^2 ia2, 28 + 2 bexp), 24)
 
-  logic [RD_W-1:0] square_rdiag_q;
+  (* keep *) logic [RD_W-1:0] square_lo_rdiag_q;
+  (* keep *) logic [RD_W-1:0] square_hi_rdiag_q;
   logic [SqPartW-1:0] sq_lo_q;
   logic [SqPartW-1:0] sq_hi_q;
   logic [SqW-1:0] sq_q;
-  logic [Ia2W-1:0] ratio_ia2_q;
+  (* keep *) logic [Ia2W-1:0] weight_ia2_q;
   logic [WtPartW-1:0] wt_lo_q;
   logic [WtPartW-1:0] wt_hi_q;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [WtLowW-1:0] wt_low;
-  logic [CorrFullW-1:0] corr_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [1:0] wt_carry_q;
-  logic [WtPartW-WtShift-1:0] wt_lo_top_q;
-  logic [WtPartW+Ia2LoW-WtShift-1:0] wt_hi_top_q;
-  logic [WtHighW-1:0] wt_high;
+  logic wt_carry_q;
+  logic [WtPartW-WtSplit-1:0] wt_lo_top_q;
+  logic [WtPartW+Ia2LoW-WtSplit-1:0] wt_hi_top_q;
+  logic [WtHighW-1:0] wt_round_q;
+  logic [WtHighW-1:0] wt_high_q;
+  logic [WtShiftW-1:0] wt_shift_q;
+  logic [WtHighW-1:0] wt_shifted;
   logic [WT_W-1:0] weight_d;
+
+  always_ff @(posedge clk_i) begin
+    square_lo_rdiag_q <= hold_rec_q.r_diag[tap_layer_q[TapSquare-1]];
+    square_hi_rdiag_q <= hold_rec_q.r_diag[tap_layer_q[TapSquare-1]];
+  end
+
+  always_ff @(posedge clk_i) begin
+    sq_lo_q <= SqPartW'(square_lo_rdiag_q) * SqPartW'(square_lo_rdiag_q[RdLoW-1:0]);
+    sq_hi_q <= SqPartW'(square_hi_rdiag_q) * SqPartW'(square_hi_rdiag_q[RD_W-1:RdLoW]);
+  end
+
+  always_ff @(posedge clk_i) begin
+    sq_q         <= (SqW'(sq_hi_q) << RdLoW) + SqW'(sq_lo_q);
+    weight_ia2_q <= inv_energy(side_mod_q[TapWtProd-1]);
+  end
+
+  always_ff @(posedge clk_i) begin
+    wt_lo_q <= WtPartW'(sq_q) * WtPartW'(weight_ia2_q[Ia2LoW-1:0]);
+    wt_hi_q <= WtPartW'(sq_q) * WtPartW'(weight_ia2_q[Ia2W-1:Ia2LoW]);
+  end
+
+  // The 56-bit product is summed in two parts, the carry out of the low WtSplit bits first
+  assign wt_low = WtLowW'(wt_lo_q[WtSplit-1:0]) + WtLowW'({wt_hi_q[WtSplit-Ia2LoW-1:0], Ia2LoW'(0)});
+
+  always_ff @(posedge clk_i) begin
+    wt_carry_q  <= wt_low[WtSplit];
+    wt_lo_top_q <= wt_lo_q[WtPartW-1:WtSplit];
+    wt_hi_top_q <= wt_hi_q[WtPartW-1:WtSplit-Ia2LoW];
+    wt_round_q  <= WtHighW'(1) << (2 * int'(side_bexp_q[TapWtHigh-1]));
+  end
+
+  // Rounding constant 2^(27 + 2 bexp), counted from the split
+  always_ff @(posedge clk_i) begin
+    wt_high_q  <= WtHighW'(wt_hi_top_q) + WtHighW'(wt_lo_top_q) + WtHighW'(wt_carry_q) + wt_round_q;
+    wt_shift_q <= WtShiftW'(1 + 2 * int'(side_bexp_q[TapWrite-1]));
+  end
+
+  // Barrel shift and limit, in the write stage
+  assign wt_shifted = wt_high_q >> wt_shift_q;
+  assign weight_d   = (wt_shifted > WtHighW'({WT_W{1'b1}})) ? {WT_W{1'b1}} : wt_shifted[WT_W-1:0];
+
+  // corr = usat(rnd(nvar ia2, 16), 20)
+
+  (* keep *) logic [NVAR_W-1:0] corr_nvar_q;
+  (* keep *) logic [Ia2W-1:0] corr_ia2_q;
   logic [CorrPartW-1:0] corr_lo_q;
   logic [CorrPartW-1:0] corr_hi_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CorrFullW-1:0] corr_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [CorrFullW-CorrShift-1:0] corr_rounded;
   logic [CORR_W-1:0] corr_q;
 
   always_ff @(posedge clk_i) begin
-    square_rdiag_q <= hold_rec_q.r_diag[tap_layer_q[TapZRound-1]];
+    corr_nvar_q <= hold_rec_q.nvar;
+    corr_ia2_q  <= inv_energy(side_mod_q[TapCorrProd-1]);
   end
 
   always_ff @(posedge clk_i) begin
-    sq_lo_q <= SqPartW'(square_rdiag_q) * SqPartW'(square_rdiag_q[RdLoW-1:0]);
-    sq_hi_q <= SqPartW'(square_rdiag_q) * SqPartW'(square_rdiag_q[RD_W-1:RdLoW]);
-  end
-
-  always_ff @(posedge clk_i) begin
-    sq_q <= (SqW'(sq_hi_q) << RdLoW) + SqW'(sq_lo_q);
-  end
-
-  always_ff @(posedge clk_i) begin
-    ratio_ia2_q <= inv_energy(dh_mod_e'(hold_mods[tap_layer_q[TapRatio-1]]));
-  end
-
-  always_ff @(posedge clk_i) begin
-    wt_lo_q <= WtPartW'(sq_q) * WtPartW'(ratio_ia2_q[Ia2LoW-1:0]);
-    wt_hi_q <= WtPartW'(sq_q) * WtPartW'(ratio_ia2_q[Ia2W-1:Ia2LoW]);
-  end
-
-  // The 56-bit sum is split at the rounding point over two stages
-  assign wt_low = WtLowW'(wt_lo_q[WtShift-1:0]) + WtLowW'({wt_hi_q[WtShift-Ia2LoW-1:0], Ia2LoW'(0)})
-      + WtLowW'(1 << (WtShift - 1));
-
-  always_ff @(posedge clk_i) begin
-    wt_carry_q  <= wt_low[WtShift+:2];
-    wt_lo_top_q <= wt_lo_q[WtPartW-1:WtShift];
-    wt_hi_top_q <= wt_hi_q[WtPartW-1:WtShift-Ia2LoW];
-  end
-
-  assign wt_high  = WtHighW'(wt_hi_top_q) + WtHighW'(wt_lo_top_q) + WtHighW'(wt_carry_q);
-  assign weight_d = (wt_high > WtHighW'({WT_W{1'b1}})) ? {WT_W{1'b1}} : wt_high[WT_W-1:0];
-
-  always_ff @(posedge clk_i) begin
-    corr_lo_q <= CorrPartW'(hold_rec_q.nvar) * CorrPartW'(ratio_ia2_q[Ia2LoW-1:0]);
-    corr_hi_q <= CorrPartW'(hold_rec_q.nvar) * CorrPartW'(ratio_ia2_q[Ia2W-1:Ia2LoW]);
+    corr_lo_q <= CorrPartW'(corr_nvar_q) * CorrPartW'(corr_ia2_q[Ia2LoW-1:0]);
+    corr_hi_q <= CorrPartW'(corr_nvar_q) * CorrPartW'(corr_ia2_q[Ia2W-1:Ia2LoW]);
   end
 
   assign corr_full = (CorrFullW'(corr_hi_q) << Ia2LoW) + CorrFullW'(corr_lo_q)
@@ -527,7 +603,7 @@ module dh_rotate_preest
   always_ff @(posedge clk_i) begin
     if (write_layer) begin
       layer_param_q[write_index].ztg    <= ztg_d;
-      layer_param_q[write_index].rhog   <= rhog_d;
+      layer_param_q[write_index].rhog   <= rhog_q;
       layer_param_q[write_index].weight <= weight_d;
       so_param_q.corr[write_index]      <= corr_q;
     end
@@ -564,8 +640,8 @@ module dh_rotate_preest
 
   // Checks
 
-  // The last read of the held record (tap TapRatio, last layer) must come before it can be replaced
-  if (1 + TapRatio + N_ANT - 1 > VEC_II || 1 + TapWrite > VEC_II) begin : gen_schedule_check
+  // The last read of the held record (tap TapLastRead, last layer) must come before it can be replaced
+  if (1 + TapLastRead + N_ANT - 1 > VEC_II || 1 + TapWrite > VEC_II) begin : gen_schedule_check
     $error("dh_rotate_preest: the layer schedule does not fit in VEC_II cycles");
   end
 
