@@ -1,9 +1,10 @@
 // Max-log LLRs of a vector from its final survivor list
 `include "dh_assert.svh"
 
-// We keep each vector's soft-output parameters by slot until its final list arrives. The corrected
-// metric of every path takes two stages, and one comparator per pair of paths then gives, as one-hot
-// selects, the best path and for every bit the nearest path with the other bit value. Magnitudes are
+// We keep each vector's soft-output parameters by slot in a small RAM until its final list arrives. The
+// corrected metric of every path takes three stages, and one comparator per pair of paths then gives, as
+// one-hot selects, the best path and one stage later for every bit the nearest path with the other bit
+// value. Magnitudes are
 // formed per path (distance to the best path times inv_nvar), so there is one multiplier per path rather
 // than one per lane, and each lane picks the magnitude of its counter path. Lanes are put back in stream
 // order at the end.
@@ -29,7 +30,7 @@ module dh_soft_out
 );
 
   // Cycles from list_valid_i to llr_valid_o
-  localparam int unsigned Latency = 9;
+  localparam int unsigned Latency = 10;
 
   localparam int unsigned NumLanes = N_ANT * LLR_LANES;
   localparam int unsigned NumPairs = K_MAX * (K_MAX - 1) / 2;
@@ -38,7 +39,8 @@ module dh_soft_out
 
   // Corrected metric: corr_i (s.re^2 + s.im^2) summed over the layers
   localparam int unsigned SquareW = 2 * SYM_W - 1;
-  localparam int unsigned BiasW = CORR_W + SquareW;
+  localparam int unsigned EnergyW = SquareW;
+  localparam int unsigned BiasW = CORR_W + EnergyW;
   localparam int unsigned CmSumW = BiasW + ANT_W + 2;
   localparam int unsigned CmShift = 4;
   localparam int unsigned CmW = CmSumW - CmShift;
@@ -94,15 +96,24 @@ module dh_soft_out
   endfunction
 
   // Parameter store
-  dh_so_param_t param_mem[LOCAL_SLOTS];
+  localparam int unsigned ParamW = $bits(dh_so_param_t);
+
+  logic [ParamW-1:0] param_rdata;
   logic [LOCAL_SLOTS-1:0] pending_q;
   logic [LOCAL_SLOTS-1:0] pending_d;
 
-  always_ff @(posedge clk_i) begin
-    if (param_valid_i) begin
-      param_mem[param_slot_i[LSLOT_W-1:0]] <= param_i;
-    end
-  end
+  dh_ram_1r1w #(
+      .DEPTH(LOCAL_SLOTS),
+      .WIDTH(ParamW)
+  ) u_param_store (
+      .clk_i  (clk_i),
+      .we_i   (param_valid_i),
+      .waddr_i(param_slot_i[LSLOT_W-1:0]),
+      .wdata_i(param_i),
+      .re_i   (list_valid_i),
+      .raddr_i(list_slot_i[LSLOT_W-1:0]),
+      .rdata_o(param_rdata)
+  );
 
   always_comb begin
     pending_d = pending_q;
@@ -135,26 +146,38 @@ module dh_soft_out
     end
   end
 
-  // Capture
+  // Capture, with the energy s.re^2 + s.im^2 of every symbol
   dh_list_t s1_list_q;
-  dh_so_param_t s1_param_q;
+  logic [EnergyW-1:0] s1_energy_q[K_MAX][N_ANT];
+  dh_so_param_t s1_param;
   ctl_t s1_ctl;
 
   always_ff @(posedge clk_i) begin
-    s1_list_q  <= list_i;
-    s1_param_q <= param_mem[list_slot_i[LSLOT_W-1:0]];
+    s1_list_q <= list_i;
+    for (int p = 0; p < K_MAX; p++) begin
+      for (int i = 0; i < N_ANT; i++) begin
+        logic signed [SquareW-1:0] re;
+        logic signed [SquareW-1:0] im;
+        re = SquareW'(list_i[p].sym[i].re);
+        im = SquareW'(list_i[p].sym[i].im);
+        s1_energy_q[p][i] <= EnergyW'(SquareW'(re * re)) + EnergyW'(SquareW'(im * im));
+      end
+    end
   end
 
+  assign s1_param = dh_so_param_t'(param_rdata);
   assign s1_ctl = '{
-          err: s1_param_q.err,
-          clip: s1_param_q.clip,
-          inv_nvar: s1_param_q.inv_nvar,
-          modulation: s1_param_q.modulation,
-          perm: s1_param_q.perm
+          err: s1_param.err,
+          clip: s1_param.clip,
+          inv_nvar: s1_param.inv_nvar,
+          modulation: s1_param.modulation,
+          perm: s1_param.perm
       };
 
-  // Correction terms per axis; the sum of the two axes goes into the next stage's adder
-  logic [BiasW-1:0] s2_bias_q[K_MAX][N_ANT][2];
+  // Every path takes its own copy of the correction factors, and synthesis must not merge the copies,
+  // because one register would then drive every path's multipliers.
+  (* keep *) logic [N_ANT-1:0][CORR_W-1:0] s2_corr_q[K_MAX];
+  logic [EnergyW-1:0] s2_energy_q[K_MAX][N_ANT];
   logic [MET_W-1:0] s2_metric_q[K_MAX];
   logic [K_MAX-1:0] s2_valid_q;
   dh_sym_t [N_ANT-1:0] s2_sym_q[K_MAX];
@@ -162,18 +185,8 @@ module dh_soft_out
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < K_MAX; p++) begin
-      for (int i = 0; i < N_ANT; i++) begin
-        logic signed [SquareW-1:0] re;
-        logic signed [SquareW-1:0] im;
-        logic [SquareW-1:0] square_re;
-        logic [SquareW-1:0] square_im;
-        re        = SquareW'(s1_list_q[p].sym[i].re);
-        im        = SquareW'(s1_list_q[p].sym[i].im);
-        square_re = re * re;
-        square_im = im * im;
-        s2_bias_q[p][i][0] <= BiasW'(s1_param_q.corr[i]) * BiasW'(square_re);
-        s2_bias_q[p][i][1] <= BiasW'(s1_param_q.corr[i]) * BiasW'(square_im);
-      end
+      s2_corr_q[p]   <= s1_param.corr;
+      s2_energy_q[p] <= s1_energy_q[p];
       s2_metric_q[p] <= s1_list_q[p].metric;
       s2_valid_q[p]  <= s1_list_q[p].valid;
       s2_sym_q[p]    <= s1_list_q[p].sym;
@@ -181,84 +194,114 @@ module dh_soft_out
     s2_ctl_q <= s1_ctl;
   end
 
-  // Corrected metrics. metric - rnd(bias, 4) is computed as (16 metric + 7 - bias) >>> 4, which is
-  // the same integer and needs one carry-propagate add instead of two.
-  cm_t s3_cm_q[K_MAX];
+  // Correction term of every layer
+  logic [BiasW-1:0] s3_bias_q[K_MAX][N_ANT];
+  logic [MET_W-1:0] s3_metric_q[K_MAX];
   logic [K_MAX-1:0] s3_valid_q;
   dh_sym_t [N_ANT-1:0] s3_sym_q[K_MAX];
   ctl_t s3_ctl_q;
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < K_MAX; p++) begin
+      for (int i = 0; i < N_ANT; i++) begin
+        s3_bias_q[p][i] <= BiasW'(s2_corr_q[p][i]) * BiasW'(s2_energy_q[p][i]);
+      end
+    end
+    s3_metric_q <= s2_metric_q;
+    s3_valid_q  <= s2_valid_q;
+    s3_sym_q    <= s2_sym_q;
+    s3_ctl_q    <= s2_ctl_q;
+  end
+
+  // Corrected metrics. metric - rnd(bias, 4) is computed as (16 metric + 7 - bias) >>> 4, which is
+  // the same integer and needs one carry-propagate add instead of two.
+  cm_t s4_cm_q[K_MAX];
+  logic [K_MAX-1:0] s4_valid_q;
+  dh_sym_t [N_ANT-1:0] s4_sym_q[K_MAX];
+  ctl_t s4_ctl_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < K_MAX; p++) begin
       /* verilator lint_off UNUSEDSIGNAL */
       logic signed [CmSumW-1:0] sum;
       /* verilator lint_on UNUSEDSIGNAL */
-      sum = (CmSumW'(s2_metric_q[p]) << CmShift) + CmSumW'((1 << (CmShift - 1)) - 1);
+      sum = (CmSumW'(s3_metric_q[p]) << CmShift) + CmSumW'((1 << (CmShift - 1)) - 1);
       for (int i = 0; i < N_ANT; i++) begin
-        sum = sum - CmSumW'(s2_bias_q[p][i][0]) - CmSumW'(s2_bias_q[p][i][1]);
+        sum = sum - CmSumW'(s3_bias_q[p][i]);
       end
-      s3_cm_q[p] <= sum[CmSumW-1:CmShift];
+      s4_cm_q[p] <= sum[CmSumW-1:CmShift];
     end
-    s3_valid_q <= s2_valid_q;
-    s3_sym_q   <= s2_sym_q;
-    s3_ctl_q   <= s2_ctl_q;
+    s4_valid_q <= s3_valid_q;
+    s4_sym_q   <= s3_sym_q;
+    s4_ctl_q   <= s3_ctl_q;
   end
 
   // Pairwise order and the bits of every path
-  logic [NumPairs-1:0] s4_le_q;
-  lane_bits_t [N_ANT-1:0] s4_bits_q[K_MAX];
-  cm_t s4_cm_q[K_MAX];
-  logic [K_MAX-1:0] s4_valid_q;
-  ctl_t s4_ctl_q;
+  logic [NumPairs-1:0] s5_le_q;
+  lane_bits_t [N_ANT-1:0] s5_bits_q[K_MAX];
+  cm_t s5_cm_q[K_MAX];
+  logic [K_MAX-1:0] s5_valid_q;
+  ctl_t s5_ctl_q;
 
   always_ff @(posedge clk_i) begin
     for (int q = 1; q < K_MAX; q++) begin
       for (int p = 0; p < q; p++) begin
-        s4_le_q[pair_index(p, q)] <= s3_cm_q[p] <= s3_cm_q[q];
+        s5_le_q[pair_index(p, q)] <= s4_cm_q[p] <= s4_cm_q[q];
       end
     end
     for (int p = 0; p < K_MAX; p++) begin
       for (int i = 0; i < N_ANT; i++) begin
-        s4_bits_q[p][i] <= label_bits(s3_sym_q[p][i], s3_ctl_q.modulation[s3_ctl_q.perm[i]]);
+        s5_bits_q[p][i] <= label_bits(s4_sym_q[p][i], s4_ctl_q.modulation[s4_ctl_q.perm[i]]);
       end
     end
-    s4_cm_q    <= s3_cm_q;
-    s4_valid_q <= s3_valid_q;
-    s4_ctl_q   <= s3_ctl_q;
+    s5_cm_q    <= s4_cm_q;
+    s5_valid_q <= s4_valid_q;
+    s5_ctl_q   <= s4_ctl_q;
   end
 
-  // Best path and counter paths
-  logic [K_MAX-1:0][K_MAX-1:0] beats;
-  logic [K_MAX-1:0] best;
-  cm_t best_cm;
-  logic [NumLanes-1:0] best_bit;
-  logic [NumLanes-1:0] has_counter;
-  logic [PathW-1:0] counter_path[NumLanes];
-
   // beats[p][q]: p ranks before q, the lower position on equal metrics
-  always_comb begin
+  function automatic logic [K_MAX-1:0][K_MAX-1:0] beats_of(input logic [NumPairs-1:0] le);
+    logic [K_MAX-1:0][K_MAX-1:0] beats;
     beats = '0;
     for (int q = 1; q < K_MAX; q++) begin
       for (int p = 0; p < q; p++) begin
-        beats[p][q] = s4_le_q[pair_index(p, q)];
-        beats[q][p] = !s4_le_q[pair_index(p, q)];
+        beats[p][q] = le[pair_index(p, q)];
+        beats[q][p] = !le[pair_index(p, q)];
       end
     end
-  end
+    return beats;
+  endfunction
 
-  always_comb begin
-    best    = s4_valid_q;
-    best_cm = '0;
+  // First of the paths in a set: no other member ranks before it
+  function automatic logic [K_MAX-1:0] first_of(input logic [K_MAX-1:0] members,
+                                                input logic [K_MAX-1:0][K_MAX-1:0] beats);
+    logic [K_MAX-1:0] first;
+    first = members;
     for (int p = 0; p < K_MAX; p++) begin
       for (int q = 0; q < K_MAX; q++) begin
-        if (q != p && s4_valid_q[q] && !beats[p][q]) begin
-          best[p] = 1'b0;
+        if (q != p && members[q] && !beats[p][q]) begin
+          first[p] = 1'b0;
         end
       end
     end
+    return first;
+  endfunction
+
+  // Best path, the best bit of every lane and the paths that hold the other bit
+  logic [K_MAX-1:0][K_MAX-1:0] s5_beats;
+  logic [K_MAX-1:0] best;
+  cm_t best_cm;
+  logic [NumLanes-1:0] best_bit;
+  logic [K_MAX-1:0] candidate[NumLanes];
+
+  assign s5_beats = beats_of(s5_le_q);
+
+  always_comb begin
+    best    = first_of(s5_valid_q, s5_beats);
+    best_cm = '0;
     for (int p = 0; p < K_MAX; p++) begin
       if (best[p]) begin
-        best_cm = best_cm | s4_cm_q[p];
+        best_cm = best_cm | s5_cm_q[p];
       end
     end
   end
@@ -266,26 +309,62 @@ module dh_soft_out
   always_comb begin
     for (int i = 0; i < N_ANT; i++) begin
       for (int j = 0; j < LLR_LANES; j++) begin
-        logic [K_MAX-1:0] candidate;
-        logic [K_MAX-1:0] nearest;
         logic x;
         x = 1'b0;
         for (int p = 0; p < K_MAX; p++) begin
-          x = x | (best[p] & s4_bits_q[p][i][j]);
+          x = x | (best[p] & s5_bits_q[p][i][j]);
         end
         for (int p = 0; p < K_MAX; p++) begin
-          candidate[p] = s4_valid_q[p] && (s4_bits_q[p][i][j] != x);
+          candidate[i*LLR_LANES+j][p] = s5_valid_q[p] && (s5_bits_q[p][i][j] != x);
         end
-        nearest = candidate;
-        for (int p = 0; p < K_MAX; p++) begin
-          for (int q = 0; q < K_MAX; q++) begin
-            if (q != p && candidate[q] && !beats[p][q]) begin
-              nearest[p] = 1'b0;
-            end
-          end
-        end
-        best_bit[i*LLR_LANES+j]     = x;
-        has_counter[i*LLR_LANES+j]  = |candidate;
+        best_bit[i*LLR_LANES+j] = x;
+      end
+    end
+  end
+
+  // The order bits are read by every lane, so each stream takes its own copy, and each path takes its
+  // own copy of the best metric. Synthesis must keep the copies apart.
+  (* keep *) logic [NumPairs-1:0] s6_le_q[N_ANT];
+  (* keep *) cm_t s6_best_cm_q[K_MAX];
+  logic [K_MAX-1:0] s6_candidate_q[NumLanes];
+  cm_t s6_cm_q[K_MAX];
+  logic any_path_q[6:Latency-1];
+  logic [NumLanes-1:0] best_bit_q[6:Latency-1];
+  ctl_t ctl_q[6:Latency-1];
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < N_ANT; i++) begin
+      s6_le_q[i] <= s5_le_q;
+    end
+    for (int p = 0; p < K_MAX; p++) begin
+      s6_best_cm_q[p] <= best_cm;
+    end
+    s6_candidate_q <= candidate;
+    s6_cm_q        <= s5_cm_q;
+    best_bit_q[6]  <= best_bit;
+    any_path_q[6]  <= |s5_valid_q;
+    ctl_q[6]       <= s5_ctl_q;
+    for (int s = 7; s < Latency; s++) begin
+      best_bit_q[s] <= best_bit_q[s-1];
+      any_path_q[s] <= any_path_q[s-1];
+      ctl_q[s]      <= ctl_q[s-1];
+    end
+  end
+
+  // Nearest counter path of every lane
+  logic [NumLanes-1:0] has_counter_q[7:Latency-1];
+  logic [PathW-1:0] counter_path_q[7:Latency-1][NumLanes];
+  logic [NumLanes-1:0] has_counter;
+  logic [PathW-1:0] counter_path[NumLanes];
+
+  always_comb begin
+    for (int i = 0; i < N_ANT; i++) begin
+      logic [K_MAX-1:0][K_MAX-1:0] beats;
+      beats = beats_of(s6_le_q[i]);
+      for (int j = 0; j < LLR_LANES; j++) begin
+        logic [K_MAX-1:0] nearest;
+        nearest = first_of(s6_candidate_q[i*LLR_LANES+j], beats);
+        has_counter[i*LLR_LANES+j] = |s6_candidate_q[i*LLR_LANES+j];
         counter_path[i*LLR_LANES+j] = '0;
         for (int p = 0; p < K_MAX; p++) begin
           if (nearest[p]) begin
@@ -296,63 +375,48 @@ module dh_soft_out
     end
   end
 
-  // Lane selects travel with the magnitudes
-  logic [NumLanes-1:0] best_bit_q[5:8];
-  logic [NumLanes-1:0] has_counter_q[5:8];
-  logic [PathW-1:0] counter_path_q[5:8][NumLanes];
-  logic any_path_q[5:8];
-  ctl_t ctl_q[5:8];
-  cm_t s5_cm_q[K_MAX];
-  cm_t s5_best_cm_q;
-
   always_ff @(posedge clk_i) begin
-    best_bit_q[5]     <= best_bit;
-    has_counter_q[5]  <= has_counter;
-    counter_path_q[5] <= counter_path;
-    any_path_q[5]     <= |s4_valid_q;
-    ctl_q[5]          <= s4_ctl_q;
-    for (int s = 6; s <= 8; s++) begin
-      best_bit_q[s]     <= best_bit_q[s-1];
+    has_counter_q[7]  <= has_counter;
+    counter_path_q[7] <= counter_path;
+    for (int s = 8; s < Latency; s++) begin
       has_counter_q[s]  <= has_counter_q[s-1];
       counter_path_q[s] <= counter_path_q[s-1];
-      any_path_q[s]     <= any_path_q[s-1];
-      ctl_q[s]          <= ctl_q[s-1];
     end
-    s5_cm_q      <= s4_cm_q;
-    s5_best_cm_q <= best_cm;
   end
 
-  // Distance to the best path, clamped
-  logic [DiffW-1:0] s6_diff_q[K_MAX];
+  // Distance to the best path, clamped, beside every path's own copy of inv_nvar
+  logic [DiffW-1:0] s7_diff_q[K_MAX];
+  (* keep *) logic [INVN_W-1:0] s7_inv_nvar_q[K_MAX];
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < K_MAX; p++) begin
       logic signed [CmW:0] diff;
-      diff = (CmW + 1)'(s5_cm_q[p]) - (CmW + 1)'(s5_best_cm_q);
+      diff = (CmW + 1)'(s6_cm_q[p]) - (CmW + 1)'(s6_best_cm_q[p]);
       // Only paths that are not valid can lie below the best one
       if (diff < 0) begin
-        s6_diff_q[p] <= '0;
+        s7_diff_q[p] <= '0;
       end else if (diff > (CmW + 1)'((1 << DiffW) - 1)) begin
-        s6_diff_q[p] <= '1;
+        s7_diff_q[p] <= '1;
       end else begin
-        s6_diff_q[p] <= diff[DiffW-1:0];
+        s7_diff_q[p] <= diff[DiffW-1:0];
       end
+      s7_inv_nvar_q[p] <= ctl_q[6].inv_nvar;
     end
   end
 
   // Scale by inv_nvar
-  logic [MagPartW-1:0] s7_lo_q[K_MAX];
-  logic [MagPartW-1:0] s7_hi_q[K_MAX];
+  logic [MagPartW-1:0] s8_lo_q[K_MAX];
+  logic [MagPartW-1:0] s8_hi_q[K_MAX];
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < K_MAX; p++) begin
-      s7_lo_q[p] <= MagPartW'(s6_diff_q[p]) * MagPartW'(ctl_q[6].inv_nvar[InvLoW-1:0]);
-      s7_hi_q[p] <= MagPartW'(s6_diff_q[p]) * MagPartW'(ctl_q[6].inv_nvar[INVN_W-1:InvLoW]);
+      s8_lo_q[p] <= MagPartW'(s7_diff_q[p]) * MagPartW'(s7_inv_nvar_q[p][InvLoW-1:0]);
+      s8_hi_q[p] <= MagPartW'(s7_diff_q[p]) * MagPartW'(s7_inv_nvar_q[p][INVN_W-1:InvLoW]);
     end
   end
 
   // Round and limit to 1 .. 31
-  logic [MagW-1:0] s8_mag_q[K_MAX];
+  logic [MagW-1:0] s9_mag_q[K_MAX];
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < K_MAX; p++) begin
@@ -360,15 +424,15 @@ module dh_soft_out
       logic [ MagFullW-1:0] full;
       /* verilator lint_on UNUSEDSIGNAL */
       logic [MagRoundW-1:0] rounded;
-      full = (MagFullW'(s7_hi_q[p]) << InvLoW) + MagFullW'(s7_lo_q[p])
+      full = (MagFullW'(s8_hi_q[p]) << InvLoW) + MagFullW'(s8_lo_q[p])
           + MagFullW'(1 << (MagShift - 1));
       rounded = full[MagFullW-1:MagShift];
       if (rounded == '0) begin
-        s8_mag_q[p] <= MagW'(1);
+        s9_mag_q[p] <= MagW'(1);
       end else if (rounded > MagRoundW'({MagW{1'b1}})) begin
-        s8_mag_q[p] <= '1;
+        s9_mag_q[p] <= '1;
       end else begin
-        s8_mag_q[p] <= rounded[MagW-1:0];
+        s9_mag_q[p] <= rounded[MagW-1:0];
       end
     end
   end
@@ -381,13 +445,13 @@ module dh_soft_out
   always_comb begin
     for (int l = 0; l < NumLanes; l++) begin
       logic [MagW-1:0] mag;
-      mag = ctl_q[8].clip;
+      mag = ctl_q[Latency-1].clip;
       for (int p = 0; p < K_MAX; p++) begin
-        if (has_counter_q[8][l] && int'(counter_path_q[8][l]) == p) begin
-          mag = s8_mag_q[p];
+        if (has_counter_q[Latency-1][l] && int'(counter_path_q[Latency-1][l]) == p) begin
+          mag = s9_mag_q[p];
         end
       end
-      layer_llr[l] = best_bit_q[8][l] ? -{1'b0, mag} : {1'b0, mag};
+      layer_llr[l] = best_bit_q[Latency-1][l] ? -{1'b0, mag} : {1'b0, mag};
     end
   end
 
@@ -396,20 +460,20 @@ module dh_soft_out
     keep_d = '0;
     for (int s = 0; s < N_ANT; s++) begin
       int unsigned used;
-      used = 2 * (int'(ctl_q[8].modulation[s]) + 1);
+      used = 2 * (int'(ctl_q[Latency-1].modulation[s]) + 1);
       for (int j = 0; j < LLR_LANES; j++) begin
         keep_d[s*LLR_LANES+j] = j < used;
       end
       // The highest layer naming the stream wins, as in the reference model
       for (int i = 0; i < N_ANT; i++) begin
-        if (int'(ctl_q[8].perm[i]) == s) begin
+        if (int'(ctl_q[Latency-1].perm[i]) == s) begin
           for (int j = 0; j < LLR_LANES; j++) begin
             data_d[(s*LLR_LANES+j)*8+:8] = (j < used) ? 8'(signed'(layer_llr[i*LLR_LANES+j])) : '0;
           end
         end
       end
     end
-    if (ctl_q[8].err != DH_ERR_NONE || !any_path_q[8]) begin
+    if (ctl_q[Latency-1].err != DH_ERR_NONE || !any_path_q[Latency-1]) begin
       data_d = '0;
     end
   end
@@ -424,7 +488,7 @@ module dh_soft_out
     llr_slot_q <= slot_q[Latency-2];
     llr_data_q <= data_d;
     llr_keep_q <= keep_d;
-    llr_err_q  <= ctl_q[8].err;
+    llr_err_q  <= ctl_q[Latency-1].err;
   end
 
   assign llr_valid_o = valid_q[Latency-1];
@@ -445,8 +509,8 @@ module dh_soft_out
     end
   end
 
-  dh_sym_t [N_ANT-1:0] s4_sym_q[K_MAX];
-  dh_sym_t [N_ANT-1:0] best_sym_q[5:8];
+  dh_sym_t [N_ANT-1:0] s5_sym_q[K_MAX];
+  dh_sym_t [N_ANT-1:0] best_sym_q[6:Latency-1];
   logic [NumLanes-1:0] expect_bit_d;
   logic [NumLanes-1:0] expect_used_d;
   logic [NumLanes-1:0] expect_bit_q;
@@ -456,12 +520,12 @@ module dh_soft_out
   logic [K_MAX-1:0] list_valid;
 
   always_ff @(posedge clk_i) begin
-    s4_sym_q <= s3_sym_q;
-    best_sym_q[5] <= '0;
+    s5_sym_q <= s4_sym_q;
+    best_sym_q[6] <= '0;
     for (int p = 0; p < K_MAX; p++) begin
-      if (best[p]) best_sym_q[5] <= s4_sym_q[p];
+      if (best[p]) best_sym_q[6] <= s5_sym_q[p];
     end
-    for (int s = 6; s <= 8; s++) begin
+    for (int s = 7; s < Latency; s++) begin
       best_sym_q[s] <= best_sym_q[s-1];
     end
   end
@@ -473,12 +537,12 @@ module dh_soft_out
     expect_used_d = '0;
     for (int s = 0; s < N_ANT; s++) begin
       for (int i = 0; i < N_ANT; i++) begin
-        if (int'(ctl_q[8].perm[i]) == s) begin
-          bits = label_bits(best_sym_q[8][i], ctl_q[8].modulation[s]);
+        if (int'(ctl_q[Latency-1].perm[i]) == s) begin
+          bits = label_bits(best_sym_q[Latency-1][i], ctl_q[Latency-1].modulation[s]);
           for (int j = 0; j < LLR_LANES; j++) begin
             expect_bit_d[s*LLR_LANES+j] = bits[j];
-            expect_used_d[s*LLR_LANES+j] = keep_d[s*LLR_LANES+j] && ctl_q[8].err == DH_ERR_NONE
-                && any_path_q[8];
+            expect_used_d[s*LLR_LANES+j] = keep_d[s*LLR_LANES+j] && ctl_q[Latency-1].err == DH_ERR_NONE
+                && any_path_q[Latency-1];
           end
         end
       end
@@ -506,17 +570,17 @@ module dh_soft_out
   `DH_ASSERT(ListHasParam_A, list_valid_i |-> pending_q[list_slot_i[LSLOT_W-1:0]])
   `DH_ASSERT(ListSlotMatches_A,
              list_valid_i |-> param_slot_mem[list_slot_i[LSLOT_W-1:0]] == list_slot_i)
-  // A parameter write may replace the entry whose list is being read in the same cycle
-  `DH_ASSERT(
-      ParamSlotFree_A,
-      param_valid_i |-> !pending_q[param_slot_i[LSLOT_W-1:0]] || (list_valid_i && list_slot_i[LSLOT_W-1:0] == param_slot_i[LSLOT_W-1:0]))
+  // The store cannot read an entry in the cycle it is written, so a write never meets the read of its entry
+  `DH_ASSERT(ParamSlotFree_A, param_valid_i |-> !pending_q[param_slot_i[LSLOT_W-1:0]])
   `DH_ASSERT(ListValidFirst_A,
              list_valid_i |-> list_valid[0] && ((list_valid + 1'b1) & list_valid) == '0)
   `DH_ASSERT(LlrSignIsBestBit_A, llr_valid_o |-> (sign_ok | ~expect_used_q) == '1)
   `DH_ASSERT(LlrMagnitudeRange_A, llr_valid_o |-> (mag_ok | ~expect_used_q) == '1)
   `DH_ASSERT_KNOWN(LlrValidKnown_A, llr_valid_o)
   `DH_ASSERT_KNOWN(LlrKnown_A, llr_valid_o ? {llr_slot_o, llr_data_o, llr_keep_o, llr_err_o} : '0)
-  `DH_COVER(ClipUsed_C, valid_q[Latency-2] && ctl_q[8].err == DH_ERR_NONE && !(&has_counter_q[8]))
+  `DH_COVER(
+      ClipUsed_C,
+      valid_q[Latency-2] && ctl_q[Latency-1].err == DH_ERR_NONE && !(&has_counter_q[Latency-1]))
   `DH_COVER(ErrorVector_C, llr_valid_o && llr_err_o != DH_ERR_NONE)
 
 endmodule
