@@ -63,8 +63,10 @@ module dh_out_fifo
   payload_t                 write_payload;
   payload_t                 read_payload;
 
-  // Read side
+  // Read side, with the head also kept one-hot so that its written bit needs no decode
   logic     [   SLOT_W-1:0] read_ptr_q;
+  logic     [OUT_DEPTH-1:0] read_head_q;
+  logic                     head_written;
   logic                     read_valid_q;
   logic     [   SLOT_W-1:0] read_slot_q;
   logic                     issue;
@@ -75,11 +77,10 @@ module dh_out_fifo
   logic                     out_valid_q;
   logic                     out_valid_d;
   beat_t                    out_q;
-  beat_t                    out_d;
+  logic                     out_load;
   logic                     skid_valid_q;
   logic                     skid_valid_d;
   beat_t                    skid_q;
-  beat_t                    skid_d;
   logic                     pop;
   logic                     vec_out_q;
 
@@ -126,22 +127,23 @@ module dh_out_fifo
   );
 
   // Read the head once written, while fewer than two beats are held after this cycle's pop
-  assign pop   = out_valid_q && m_llr_tready_i;
-  assign held  = 2'(out_valid_q) + 2'(skid_valid_q) + 2'(read_valid_q);
-  assign issue = written_q[read_ptr_q] && ((held < 2'(HELD_MAX)) || pop);
+  assign pop          = out_valid_q && m_llr_tready_i;
+  assign held         = 2'(out_valid_q) + 2'(skid_valid_q) + 2'(read_valid_q);
+  assign head_written = |(written_q & read_head_q);
+  assign issue        = head_written && ((held < 2'(HELD_MAX)) || pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       written_q    <= '0;
       read_ptr_q   <= '0;
+      read_head_q  <= OUT_DEPTH'(1);
       read_valid_q <= 1'b0;
     end else begin
+      written_q <= (written_q & ~(issue ? read_head_q : '0))
+          | (llr_valid_i ? (OUT_DEPTH'(1) << llr_slot_i) : '0);
       if (issue) begin
-        written_q[read_ptr_q] <= 1'b0;
-        read_ptr_q            <= read_ptr_q + 1'b1;
-      end
-      if (llr_valid_i) begin
-        written_q[llr_slot_i] <= 1'b1;
+        read_ptr_q  <= read_ptr_q + 1'b1;
+        read_head_q <= {read_head_q[OUT_DEPTH-2:0], read_head_q[OUT_DEPTH-1]};
       end
       read_valid_q <= issue;
     end
@@ -165,25 +167,19 @@ module dh_out_fifo
     land_beat.data      = read_payload.data;
   end
 
-  // Output and skid registers
+  // Output and skid registers. The port's ready only enables the output register, and the skid register
+  // takes every landing beat while it is empty, so ready reaches no data select.
+  assign out_load = !out_valid_q || m_llr_tready_i;
+
   always_comb begin
     out_valid_d  = out_valid_q;
-    out_d        = out_q;
     skid_valid_d = skid_valid_q;
-    skid_d       = skid_q;
-    if (!out_valid_q || pop) begin
+    if (out_load) begin
       // A read never lands while the skid register is full, because at most two beats are held
-      if (skid_valid_q) begin
-        out_valid_d  = 1'b1;
-        out_d        = skid_q;
-        skid_valid_d = 1'b0;
-      end else begin
-        out_valid_d = read_valid_q;
-        out_d       = land_beat;
-      end
+      out_valid_d  = skid_valid_q || read_valid_q;
+      skid_valid_d = 1'b0;
     end else if (read_valid_q) begin
       skid_valid_d = 1'b1;
-      skid_d       = land_beat;
     end
   end
 
@@ -200,8 +196,12 @@ module dh_out_fifo
   end
 
   always_ff @(posedge clk_i) begin
-    out_q  <= out_d;
-    skid_q <= skid_d;
+    if (out_load) begin
+      out_q <= skid_valid_q ? skid_q : land_beat;
+    end
+    if (!skid_valid_q) begin
+      skid_q <= land_beat;
+    end
   end
 
   assign m_llr_tvalid_o = out_valid_q;
@@ -227,6 +227,7 @@ module dh_out_fifo
 
   // Read side and output
   `DH_ASSERT(HeldBound, 32'(held) <= HELD_MAX)
+  `DH_ASSERT(HeadMatchesPointer, read_head_q == (OUT_DEPTH'(1) << read_ptr_q))
   `DH_ASSERT(SkidBehindOutput, skid_valid_q |-> out_valid_q)
   `DH_ASSERT(NoLandingOnFullSkid, skid_valid_q |-> !read_valid_q)
   `DH_ASSERT(PopInOrder, pop |-> (out_q.slot == release_slot))
