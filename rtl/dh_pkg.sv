@@ -71,13 +71,16 @@ package dh_pkg;
   parameter int unsigned SYM_W = 5;
   parameter int unsigned CORR_W = 20;
   parameter int unsigned THR_W = 16;
-  parameter int unsigned BEXP_W = 4;
 
   parameter logic [MET_W-1:0] MET_MAX = '1;
   parameter logic [INVN_W-1:0] INVN_MAX = '1;
 
   // Diagonal floor: FLOOR2 = R_FLOOR^2 = 2^-10 in units of 2^-24
   parameter int unsigned FLOOR2 = 1 << 14;
+
+  // Block exponent of a tone: H and nvar enter the QR scaled by 2^bexp and 2^(2 bexp)
+  parameter int unsigned BEXP_W = 4;
+  parameter int unsigned EXP_MAX = 15;
 
   // Modulation per stream
   typedef enum logic [1:0] {
