@@ -5,7 +5,8 @@
 // and then walk the layers one per cycle through one shared datapath: z = Q^H y, zt, the grid-scaled
 // ztg, the interference ratios rhog, the PED weight and the soft-output correction. Every step is timed
 // so that layer i lands in the output registers at the same depth, and the parameter set leaves in one
-// cycle after the last layer. Wide products are split in two halves over two stages.
+// cycle after the last layer. Wide products are split in two halves over two stages, and the tone's
+// block exponent moves the rounding point of zt and of the weight by a barrel shift after the sums.
 module dh_rotate_preest
   import dh_pkg::*;
 (
