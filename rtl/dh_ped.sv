@@ -1,10 +1,10 @@
 // Partial Euclidean distances and metrics of the 16 children of one survivor
 //
-// The box from the cluster selector arrives BOX_DELAY cycles after the estimate. Every box level lies
-// within two levels of the sliced level k0, so we compute the distances and squares of those five levels
-// per axis while the selector runs (each square in two stages of 8-bit halves), and only pick and add
-// them once the box is known. Each child then
-// takes one sum of squares, a 24x22 multiply split over two stages, and a saturating add.
+// Every box level lies within two levels of the sliced level k0, so we weight the squares of those five
+// levels on each axis while the cluster selector runs. With d the clamped distance to k0 and S = rnd(d^2, 10),
+// level k0 + s has the rounded square S - s d + 256 s^2, so one square and two products per weight half
+// serve all five levels. Once the box arrives we pick its levels, and each child's metric is one
+// saturating add of an I term, which already holds the parent metric, and a Q term.
 `include "dh_assert.svh"
 
 module dh_ped
@@ -41,66 +41,91 @@ module dh_ped
   localparam int unsigned Latency = BOX_DELAY + 3;
 
   localparam int unsigned NumAxes = 2;
+  localparam int unsigned NumHalves = 2;
   localparam int unsigned SideLevels = 4;
   localparam int unsigned NumLevels = 5;
+  localparam int unsigned CenterLevel = 2;
   localparam int unsigned LevelShift = 9;
-  localparam int unsigned HalfShift = 8;
+  localparam int unsigned GridShift = 8;
 
-  // Stages of the early part: estimate delay, distances, partial squares, squares
-  localparam int unsigned EstimateDepth = BOX_DELAY - 3;
+  // Stages of the early part: clamped distance, its square, products, level products, axis terms
+  localparam int unsigned DistanceDepth = BOX_DELAY - 2;
+  localparam int unsigned WeightDepth = BOX_DELAY - 1;
 
-  localparam int unsigned BaseW = LEVEL_W + 2;
-  localparam int unsigned GridW = BaseW + 2;
-  localparam int unsigned DiffW = 16;
-  localparam int unsigned SquareW = 2 * DiffW - 1;
-  localparam int unsigned HalfW = DiffW / 2;
-  localparam int unsigned SumW = SquareW + 1;
-  localparam int unsigned DistShift = 10;
-  localparam int unsigned ScaledW = SumW - DistShift;
-  localparam int unsigned SplitW = ScaledW / 2;
-  localparam int unsigned PartW = WT_W + SplitW;
-  localparam int unsigned MetShift = 8;
-  localparam int unsigned MetKeepW = MET_W + MetShift;
-  localparam int unsigned MetSumW = MetKeepW + 2;
-  localparam int unsigned UpperKeepW = MetKeepW - SplitW;
+  // The clamped estimate holds +-(16 + 1) 256, and its distance to k0 is at most 512
+  localparam int unsigned ClampW = 14;
+  localparam int unsigned DistanceW = 11;
+  localparam int unsigned SquareShift = 10;
+  localparam int unsigned SquareW = 9;
+  localparam int unsigned OffsetW = 2;
+  localparam int unsigned CountW = LEVEL_W + 1;
 
-  typedef logic signed [BaseW-1:0] base_t;
-  typedef logic signed [GridW-1:0] grid_t;
-  typedef logic signed [DiffW-1:0] diff_t;
+  // Weight halves and their products; a level product w_h rnd(dist^2, 10) stays below 4095 2304
+  localparam int unsigned HalfW = WT_W / 2;
+  localparam int unsigned SquareProductW = HalfW + SquareW - 1;
+  localparam int unsigned DistanceProductW = HalfW + DistanceW;
+  localparam int unsigned LevelProductW = 24;
+  localparam int unsigned RoundShift = 8;
+  localparam int unsigned UpperShift = HalfW - RoundShift;
+  localparam int unsigned UpperKeepW = MET_W - UpperShift;
+  localparam int unsigned LowerKeepW = LevelProductW - RoundShift;
+  localparam int unsigned TermSumW = MET_W + 2;
+  localparam int unsigned MetricSumW = MET_W + 1;
+
+  typedef logic signed [ClampW-1:0] clamp_t;
+  typedef logic signed [DistanceW-1:0] distance_t;
   typedef logic [SquareW-1:0] square_t;
-  typedef logic signed [HalfW-1:0] high_half_t;
-  typedef logic signed [HalfW:0] low_half_t;
-  typedef logic signed [2*HalfW-1:0] high_square_t;
-  typedef logic signed [2*HalfW:0] cross_t;
-  typedef logic [2*HalfW-1:0] low_square_t;
-  typedef logic [ScaledW-1:0] scaled_t;
-  typedef logic [PartW-1:0] part_t;
-  typedef logic [LEVEL_W:0] count_t;
+  typedef logic [HalfW-1:0] half_t;
+  typedef logic [SquareProductW-1:0] square_product_t;
+  typedef logic signed [DistanceProductW-1:0] distance_product_t;
+  typedef logic [LevelProductW-1:0] level_product_t;
+  typedef logic [LEVEL_W-1:0] level_t;
+  typedef logic [OffsetW-1:0] offset_t;
+  typedef logic [CountW-1:0] count_t;
+  typedef logic signed [ClampW-LevelShift:0] coarse_t;
+  typedef logic signed [ClampW-GridShift:0] grid_t;
+
+  typedef struct packed {
+    level_t level;
+    distance_t distance;
+  } slice_t;
+
+  // Weighted square of one level on one axis: saturated, or the value below 2^20
+  typedef struct packed {
+    logic saturated;
+    logic [MET_W-1:0] value;
+  } term_t;
 
   logic [Latency-1:0] valid_q;
 
-  // Early part
-  base_t [NumAxes-1:0] base_d;
-  dh_cplx_e_t [EstimateDepth-1:0] e_q;
-  logic [BOX_DELAY-1:0][NumAxes-1:0][BaseW-1:0] base_q;
-  dh_mod_e [BOX_DELAY-1:0] mod_q;
+  // Survivor fields in step with the pipeline
+  dh_mod_e [BOX_DELAY+1:0] mod_q;
+  logic [BOX_DELAY-1:0][NumAxes-1:0][LEVEL_W-1:0] level_q;
   logic [BOX_DELAY-1:0] survivor_valid_q;
-  logic [BOX_DELAY:0][WT_W-1:0] weight_q;
-  logic [BOX_DELAY+1:0][MET_W-1:0] metric_q;
-  diff_t [NumAxes-1:0][NumLevels-1:0] diff_d, diff_q;
-  high_square_t [NumAxes-1:0][NumLevels-1:0] high_square_q;
-  cross_t [NumAxes-1:0][NumLevels-1:0] cross_q;
-  low_square_t [NumAxes-1:0][NumLevels-1:0] low_square_q;
-  high_half_t [NumAxes-1:0][NumLevels-1:0] high_half;
-  low_half_t [NumAxes-1:0][NumLevels-1:0] low_half;
-  square_t [NumAxes-1:0][NumLevels-1:0] square_q;
+  logic [WeightDepth-1:0][WT_W-1:0] weight_q;
+  logic [BOX_DELAY-1:0][MET_W-1:0] metric_q;
 
-  // Late part, one entry per child
-  scaled_t [N_CHILD-1:0] scaled_d, scaled_q;
-  logic [N_CHILD-1:0] child_valid_d, child_valid_q1, child_valid_q2, child_valid_q3;
-  dh_sym_t [N_CHILD-1:0] sym_d, sym_q1, sym_q2, sym_q3;
-  part_t [N_CHILD-1:0] upper_part_q, lower_part_q;
-  logic [N_CHILD-1:0][MET_W-1:0] metric_d, metric_q3;
+  // Early part
+  level_t [NumAxes-1:0] level_d;
+  distance_t [NumAxes-1:0] distance_d;
+  logic [DistanceDepth-1:0][NumAxes-1:0][DistanceW-1:0] distance_q;
+  square_t [NumAxes-1:0] square_q;
+  square_product_t [NumAxes-1:0][NumHalves-1:0] square_product_q;
+  distance_product_t [NumAxes-1:0][NumHalves-1:0] distance_product_q;
+  logic [NumAxes-1:0][NumLevels-1:0][UpperKeepW-1:0] upper_d, upper_q;
+  logic [NumAxes-1:0][NumLevels-1:0] upper_over_d, upper_over_q;
+  logic [NumAxes-1:0][NumLevels-1:0][LowerKeepW-1:0] lower_d, lower_q;
+  term_t [NumAxes-1:0][NumLevels-1:0] term_d, term_q;
+
+  // Late part
+  offset_t [NumAxes-1:0] offset_d, offset_q;
+  logic [1:0][NumAxes-1:0][LEVEL_W-1:0] box_lo_q;
+  logic [1:0][NumAxes-1:0][WIDTH_W-1:0] box_width_q;
+  logic [1:0] box_survivor_q;
+  term_t [NumAxes-1:0][SideLevels-1:0] pick_d, pick_q;
+  logic [N_CHILD-1:0] child_valid_d, child_valid_q;
+  logic [N_CHILD-1:0][MET_W-1:0] metric_d, metric_out_q;
+  logic [NumAxes-1:0][SideLevels-1:0][SYM_W-1:0] side_sym_d, side_sym_q;
 
   // Valid pipeline
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -111,199 +136,232 @@ module dh_ped
     end
   end
 
-  // Lowest of the five candidate levels, k0 - 2, with k0 the sliced level of the selector
-  function automatic base_t level_base(input logic signed [E_W-1:0] e, input dh_mod_e modulation);
+  // Clamp to +-(M + 1) 256, slice, and take the distance to the sliced level k0
+  function automatic slice_t slice_axis(input logic signed [E_W-1:0] e, input dh_mod_e modulation);
+    slice_t slice;
     count_t levels;
-    logic signed [E_W-1:0] half;
-    logic signed [E_W-1:0] coarse;
-    base_t k0;
+    logic signed [E_W-1:0] limit;
+    clamp_t clamped;
+    coarse_t coarse;
+    coarse_t half;
+    grid_t grid;
     levels = axis_levels(modulation);
-    half   = E_W'(levels >> 1);
-    coarse = e >>> LevelShift;
-    if (coarse < -half) begin
-      k0 = '0;
-    end else if (coarse >= half) begin
-      k0 = base_t'(levels) - base_t'(1);
+    limit = (E_W'(levels) + E_W'(1)) << GridShift;
+    if (e > limit) begin
+      clamped = clamp_t'(limit);
+    end else if (e < -limit) begin
+      clamped = clamp_t'(-limit);
     end else begin
-      k0 = base_t'(coarse + half);
+      clamped = clamp_t'(e);
     end
-    return k0 - base_t'(2);
+    half   = coarse_t'(levels) >>> 1;
+    coarse = coarse_t'(clamped >>> LevelShift) + half;
+    if (coarse < 0) begin
+      slice.level = '0;
+    end else if (coarse >= coarse_t'(levels)) begin
+      slice.level = level_t'(levels - count_t'(1));
+    end else begin
+      slice.level = level_t'(coarse);
+    end
+    grid = grid_t'({slice.level, 1'b0}) - grid_t'(levels) + grid_t'(1);
+    slice.distance = distance_t'(clamped - (clamp_t'(grid) <<< GridShift));
+    return slice;
   endfunction
 
-  assign base_d[0] = level_base(e_i.re, modulation_i);
-  assign base_d[1] = level_base(e_i.im, modulation_i);
+  always_comb begin
+    for (int axis = 0; axis < NumAxes; axis++) begin
+      slice_t slice;
+      slice = slice_axis(axis == 0 ? e_i.re : e_i.im, modulation_i);
+      level_d[axis] = slice.level;
+      distance_d[axis] = slice.distance;
+    end
+  end
 
-  // Survivor and estimate delay
+  // Survivor delay
   always_ff @(posedge clk_i) begin
-    e_q              <= {e_q[EstimateDepth-2:0], e_i};
-    base_q           <= {base_q[BOX_DELAY-2:0], base_d};
-    mod_q            <= {mod_q[BOX_DELAY-2:0], modulation_i};
+    mod_q            <= {mod_q[BOX_DELAY:0], modulation_i};
+    level_q          <= {level_q[BOX_DELAY-2:0], level_d};
     survivor_valid_q <= {survivor_valid_q[BOX_DELAY-2:0], survivor_valid_i};
-    weight_q         <= {weight_q[BOX_DELAY-1:0], weight_i};
-    metric_q         <= {metric_q[BOX_DELAY:0], metric_i};
+    weight_q         <= {weight_q[WeightDepth-2:0], weight_i};
+    metric_q         <= {metric_q[BOX_DELAY-2:0], metric_i};
+    distance_q       <= {distance_q[DistanceDepth-2:0], distance_d};
+  end
+
+  // S = rnd(d^2, 10), then w_h S and w_h d for each weight half
+  always_ff @(posedge clk_i) begin
+    for (int axis = 0; axis < NumAxes; axis++) begin
+      distance_t distance;
+      logic [2*DistanceW-1:0] power;
+      distance = distance_q[DistanceDepth-2][axis];
+      power = (2 * DistanceW)'(distance * distance) + (2 * DistanceW)'(1 << (SquareShift - 1));
+      square_q[axis] <= SquareW'(power >> SquareShift);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int axis = 0; axis < NumAxes; axis++) begin
+      for (int half = 0; half < NumHalves; half++) begin
+        half_t weight_half;
+        weight_half = weight_q[WeightDepth-2][half*HalfW+:HalfW];
+        square_product_q[axis][half] <= square_product_t'(weight_half * square_q[axis]);
+        distance_product_q[axis][half] <= distance_product_t'(
+            $signed({1'b0, weight_half}) * $signed(distance_q[DistanceDepth-1][axis]));
+      end
+    end
+  end
+
+  // w_h T(k0 + s) = w_h S - s w_h d + 256 s^2 w_h. The true value lies in [0, 2^24), so the sum
+  // wraps to it. The low half carries the rounding bias of rnd(w T, 8).
+  always_comb begin
+    for (int axis = 0; axis < NumAxes; axis++) begin
+      for (int idx = 0; idx < NumLevels; idx++) begin
+        level_product_t [NumHalves-1:0] product;
+        for (int half = 0; half < NumHalves; half++) begin
+          product[half] = level_product_t'(square_product_q[axis][half]);
+          if (idx != int'(CenterLevel)) begin
+            int unsigned magnitude;
+            level_product_t slope;
+            level_product_t curve;
+            magnitude = idx > int'(CenterLevel) ? idx - CenterLevel : CenterLevel - idx;
+            slope = level_product_t'(distance_product_q[axis][half]) << (magnitude - 1);
+            curve = level_product_t'(weight_q[WeightDepth-1][half*HalfW+:HalfW]) <<
+                (GridShift + 2 * (magnitude - 1));
+            if (idx > int'(CenterLevel)) begin
+              product[half] = product[half] - slope + curve;
+            end else begin
+              product[half] = product[half] + slope + curve;
+            end
+          end
+        end
+        product[0] = product[0] + level_product_t'(1 << (RoundShift - 1));
+        upper_d[axis][idx] = product[1][UpperKeepW-1:0];
+        upper_over_d[axis][idx] = |product[1][LevelProductW-1:UpperKeepW];
+        lower_d[axis][idx] = product[0][LevelProductW-1:RoundShift];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    upper_q      <= upper_d;
+    upper_over_q <= upper_over_d;
+    lower_q      <= lower_d;
+  end
+
+  // Axis terms rnd(w T, 8), the I term with the parent metric added
+  always_comb begin
+    for (int axis = 0; axis < NumAxes; axis++) begin
+      for (int idx = 0; idx < NumLevels; idx++) begin
+        logic [TermSumW-1:0] sum;
+        sum = (TermSumW'(upper_q[axis][idx]) << UpperShift) + TermSumW'(lower_q[axis][idx]);
+        if (axis == 0) begin
+          sum = sum + TermSumW'(metric_q[BOX_DELAY-1]);
+        end
+        term_d[axis][idx].saturated = upper_over_q[axis][idx] || (|sum[TermSumW-1:MET_W]);
+        term_d[axis][idx].value = sum[MET_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    term_q <= term_d;
+  end
+
+  // Box position among the five levels, k0 - 2 .. k0 + 2
+  always_comb begin
+    for (int axis = 0; axis < NumAxes; axis++) begin
+      offset_d[axis] = offset_t'(box_lo_i[axis] - level_q[BOX_DELAY-1][axis] + level_t'(CenterLevel));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    offset_q       <= offset_d;
+    box_lo_q       <= {box_lo_q[0], box_lo_i};
+    box_width_q    <= {box_width_q[0], box_width_i};
+    box_survivor_q <= {box_survivor_q[0], survivor_valid_q[BOX_DELAY-1]};
+  end
+
+  // Pick the terms of the box levels; a position past the five levels is never a valid child
+  always_comb begin
+    for (int axis = 0; axis < NumAxes; axis++) begin
+      for (int pos = 0; pos < SideLevels; pos++) begin
+        pick_d[axis][pos] = '0;
+        for (int idx = pos; idx < NumLevels; idx++) begin
+          if (int'(offset_q[axis]) + pos == idx) begin
+            pick_d[axis][pos] = term_q[axis][idx];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pick_q <= pick_d;
   end
 
   // Grid value 2k - (M - 1) of level k
-  function automatic grid_t grid_value(input base_t level, input dh_mod_e modulation);
-    return (grid_t'(level) <<< 1) - grid_t'(axis_levels(modulation)) + grid_t'(1);
+  function automatic logic [SYM_W-1:0] grid_value(input count_t level, input dh_mod_e modulation);
+    return SYM_W'({level, 1'b0} - axis_levels(modulation) + count_t'(1));
   endfunction
 
-  // Saturated distance to each candidate level
-  function automatic diff_t level_diff(input logic signed [E_W-1:0] e, input grid_t value);
-    logic signed [E_W-HalfShift:0] coarse;
-    coarse = (E_W - HalfShift + 1)'(e >>> HalfShift) - (E_W - HalfShift + 1)'(value);
-    if (coarse > (E_W - HalfShift + 1)'(127)) begin
-      return {1'b0, {(DiffW - 1) {1'b1}}};
-    end else if (coarse < -(E_W - HalfShift + 1)'(128)) begin
-      return {1'b1, {(DiffW - 1) {1'b0}}};
-    end
-    return {coarse[DiffW-HalfShift-1:0], e[HalfShift-1:0]};
-  endfunction
-
-  always_comb begin
-    for (int idx = 0; idx < NumLevels; idx++) begin
-      diff_d[0][idx] = level_diff(
-        e_q[EstimateDepth-1].re,
-        grid_value(
-          base_t'(base_q[EstimateDepth-1][0]) + base_t'(idx), mod_q[EstimateDepth-1])
-      );
-      diff_d[1][idx] = level_diff(
-        e_q[EstimateDepth-1].im,
-        grid_value(
-          base_t'(base_q[EstimateDepth-1][1]) + base_t'(idx), mod_q[EstimateDepth-1])
-      );
-    end
-  end
-
-  // d^2 = high^2 2^16 + 2 high low 2^8 + low^2, with the signed high and unsigned low byte of d
+  // metric = min(MET_MAX, I term + Q term), zero for an invalid child
   always_comb begin
     for (int axis = 0; axis < NumAxes; axis++) begin
-      for (int idx = 0; idx < NumLevels; idx++) begin
-        high_half[axis][idx] = diff_q[axis][idx][DiffW-1:HalfW];
-        low_half[axis][idx]  = {1'b0, diff_q[axis][idx][HalfW-1:0]};
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    diff_q <= diff_d;
-    for (int axis = 0; axis < NumAxes; axis++) begin
-      for (int idx = 0; idx < NumLevels; idx++) begin
-        high_square_q[axis][idx] <= high_square_t'(high_half[axis][idx] * high_half[axis][idx]);
-        cross_q[axis][idx] <= cross_t'(high_half[axis][idx] * low_half[axis][idx]);
-        low_square_q[axis][idx]  <= low_square_t'(diff_q[axis][idx][HalfW-1:0] *
-                                                  diff_q[axis][idx][HalfW-1:0]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int axis = 0; axis < NumAxes; axis++) begin
-      for (int idx = 0; idx < NumLevels; idx++) begin
-        square_q[axis][idx] <= square_t'((SumW'(high_square_q[axis][idx]) <<< DiffW) +
-                                         (SumW'(cross_q[axis][idx]) <<< (HalfW + 1)) +
-                                         SumW'(low_square_q[axis][idx]));
-      end
-    end
-  end
-
-  // Pick the squares of the box levels and form rnd(dist, 10)
-  always_comb begin
-    square_t [NumAxes-1:0][SideLevels-1:0] picked;
-    for (int axis = 0; axis < NumAxes; axis++) begin
-      base_t offset;
-      offset = base_t'({1'b0, box_lo_i[axis]}) - base_t'(base_q[BOX_DELAY-1][axis]);
       for (int pos = 0; pos < SideLevels; pos++) begin
-        base_t index;
-        index = offset + base_t'(pos);
-        picked[axis][pos] = '0;
-        for (int idx = 0; idx < NumLevels; idx++) begin
-          if (index == base_t'(idx)) begin
-            picked[axis][pos] = square_q[axis][idx];
-          end
-        end
+        side_sym_d[axis][pos] = grid_value(count_t'(box_lo_q[1][axis]) + count_t'(pos), mod_q[BOX_DELAY+1]);
       end
     end
 
     for (int qo = 0; qo < SideLevels; qo++) begin
       for (int io = 0; io < SideLevels; io++) begin
         int unsigned slot;
+        logic [MetricSumW-1:0] sum;
         slot = SideLevels * qo + io;
-        scaled_d[slot] = scaled_t'((SumW'(picked[0][io]) + SumW'(picked[1][qo]) +
-                                    SumW'(1 << (DistShift - 1))) >> DistShift);
-        child_valid_d[slot] = survivor_valid_q[BOX_DELAY-1] &&
-            io < int'(box_width_i[0]) && qo < int'(box_width_i[1]);
-        sym_d[slot] = '0;
-        if (child_valid_d[slot]) begin
-          sym_d[slot].re =
-              SYM_W'(grid_value(base_t'({1'b0, box_lo_i[0]}) + base_t'(io), mod_q[BOX_DELAY-1]));
-          sym_d[slot].im =
-              SYM_W'(grid_value(base_t'({1'b0, box_lo_i[1]}) + base_t'(qo), mod_q[BOX_DELAY-1]));
+        sum = MetricSumW'(pick_q[0][io].value) + MetricSumW'(pick_q[1][qo].value);
+        child_valid_d[slot] = box_survivor_q[1] &&
+            io < int'(box_width_q[1][0]) && qo < int'(box_width_q[1][1]);
+        if (!child_valid_d[slot]) begin
+          metric_d[slot] = '0;
+        end else if (pick_q[0][io].saturated || pick_q[1][qo].saturated || sum[MET_W]) begin
+          metric_d[slot] = MET_MAX;
+        end else begin
+          metric_d[slot] = sum[MET_W-1:0];
         end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    scaled_q       <= scaled_d;
-    child_valid_q1 <= child_valid_d;
-    sym_q1         <= sym_d;
+    metric_out_q  <= metric_d;
+    child_valid_q <= child_valid_d;
+    side_sym_q    <= side_sym_d;
   end
 
-  // Weight product, split on the scaled distance
-  always_ff @(posedge clk_i) begin
-    for (int slot = 0; slot < N_CHILD; slot++) begin
-      upper_part_q[slot] <= part_t'(weight_q[BOX_DELAY]) *
-          part_t'(scaled_q[slot][ScaledW-1:SplitW]);
-      lower_part_q[slot] <= part_t'(weight_q[BOX_DELAY]) * part_t'(scaled_q[slot][SplitW-1:0]);
-    end
-    child_valid_q2 <= child_valid_q1;
-    sym_q2         <= sym_q1;
-  end
-
-  // metric = min(MET_MAX, (parent 2^8 + product + 2^7) >> 8), saturating once the sum reaches 2^28
+  // Symbols of the box sides, zero for an invalid child
   always_comb begin
     for (int slot = 0; slot < N_CHILD; slot++) begin
-      logic [MetSumW-1:0] sum;
-      logic [MetSumW-MetShift-1:0] total;
-      logic overflow;
-      sum = (MetSumW'(metric_q[BOX_DELAY+1]) << MetShift) +
-          (MetSumW'(upper_part_q[slot][UpperKeepW-1:0]) << SplitW) +
-          MetSumW'(lower_part_q[slot][MetKeepW-1:0]) + MetSumW'(1 << (MetShift - 1));
-      total = (MetSumW - MetShift)'(sum >> MetShift);
-      overflow = (|upper_part_q[slot][PartW-1:UpperKeepW]) ||
-          (|lower_part_q[slot][PartW-1:MetKeepW]) || (|total[MetSumW-MetShift-1:MET_W]);
-      if (!child_valid_q2[slot]) begin
-        metric_d[slot] = '0;
-      end else if (overflow) begin
-        metric_d[slot] = MET_MAX;
-      end else begin
-        metric_d[slot] = total[MET_W-1:0];
+      sym_o[slot] = '0;
+      if (child_valid_q[slot]) begin
+        sym_o[slot].re = side_sym_q[0][slot%SideLevels];
+        sym_o[slot].im = side_sym_q[1][slot/SideLevels];
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    metric_q3      <= metric_d;
-    child_valid_q3 <= child_valid_q2;
-    sym_q3         <= sym_q2;
-  end
-
   assign valid_o       = valid_q[Latency-1];
-  assign child_valid_o = child_valid_q3;
-  assign metric_o      = metric_q3;
-  assign sym_o         = sym_q3;
+  assign child_valid_o = child_valid_q;
+  assign metric_o      = metric_out_q;
 
-  // The box arrives in step with the survivor and within the five candidate levels
+  // The box arrives in step with the survivor and within the five levels around k0
   `DH_ASSERT(BoxInStep_A, box_valid_i == valid_q[BOX_DELAY-1])
   for (genvar axis = 0; axis < NumAxes; axis++) begin : gen_check
     `DH_ASSERT(BoxInLevels_A,
                box_valid_i |->
-               base_t'({1'b0, box_lo_i[axis]}) >= base_t'(base_q[BOX_DELAY-1][axis]) &&
-               base_t'({1'b0, box_lo_i[axis]}) + base_t'(box_width_i[axis]) <=
-               base_t'(base_q[BOX_DELAY-1][axis]) + base_t'(NumLevels))
+               count_t'(box_lo_i[axis]) + count_t'(CenterLevel) >=
+               count_t'(level_q[BOX_DELAY-1][axis]) &&
+               count_t'(box_lo_i[axis]) + count_t'(box_width_i[axis]) <=
+               count_t'(level_q[BOX_DELAY-1][axis]) + count_t'(NumLevels - CenterLevel))
   end
-  `DH_ASSERT(DelayLongEnough_A, BOX_DELAY >= 5)
+  `DH_ASSERT(DelayLongEnough_A, BOX_DELAY >= 4)
   `DH_ASSERT_KNOWN(ChildrenKnown_A, valid_o ? {child_valid_o, metric_o, sym_o} : '0)
 
 endmodule
