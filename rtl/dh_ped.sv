@@ -2,9 +2,9 @@
 //
 // Every box level lies within two levels of the sliced level k0, so we weight the squares of those five
 // levels on each axis while the cluster selector runs. With d the clamped distance to k0 and S = rnd(d^2, 10),
-// level k0 + s has the rounded square S - s d + 256 s^2, so one square and two products per weight half
+// level k0 + s has the rounded square S - s d + 256 s^2, so one square and two products per weight byte
 // serve all five levels. Once the box arrives we pick its levels, and each child's metric is one
-// saturating add of an I term, which already holds the parent metric, and a Q term.
+// saturating add, split over two stages, of an I term that already holds the parent metric and a Q term.
 `include "dh_assert.svh"
 
 module dh_ped
@@ -41,46 +41,47 @@ module dh_ped
   localparam int unsigned Latency = BOX_DELAY + 3;
 
   localparam int unsigned NumAxes = 2;
-  localparam int unsigned NumHalves = 2;
+  localparam int unsigned NumParts = 3;
   localparam int unsigned SideLevels = 4;
   localparam int unsigned NumLevels = 5;
   localparam int unsigned CenterLevel = 2;
   localparam int unsigned LevelShift = 9;
   localparam int unsigned GridShift = 8;
 
-  // Stages of the early part: clamped distance, its square, products, level products, axis terms
-  localparam int unsigned DistanceDepth = BOX_DELAY - 2;
-  localparam int unsigned WeightDepth = BOX_DELAY - 1;
+  // Stages before the box: slice, distance delay, square, products, level products, axis terms
+  localparam int unsigned DistanceDepth = BOX_DELAY - 4;
+  localparam int unsigned WeightDepth = BOX_DELAY - 2;
+  localparam int unsigned MetricDepth = BOX_DELAY - 1;
+  localparam int unsigned SignDepth = BOX_DELAY - 2;
 
   // The clamped estimate holds +-(16 + 1) 256, and its distance to k0 is at most 512
   localparam int unsigned ClampW = 14;
   localparam int unsigned DistanceW = 11;
+  localparam int unsigned MagnitudeW = DistanceW - 1;
   localparam int unsigned SquareShift = 10;
   localparam int unsigned SquareW = 9;
-  localparam int unsigned OffsetW = 2;
   localparam int unsigned CountW = LEVEL_W + 1;
 
-  // Weight halves and their products; a level product w_h rnd(dist^2, 10) stays below 4095 2304
-  localparam int unsigned HalfW = WT_W / 2;
-  localparam int unsigned SquareProductW = HalfW + SquareW - 1;
-  localparam int unsigned DistanceProductW = HalfW + DistanceW;
-  localparam int unsigned LevelProductW = 24;
+  // Weight bytes and their products; a level product w_t rnd(dist^2, 10) stays below 255 2304
+  localparam int unsigned PartW = WT_W / NumParts;
+  localparam int unsigned SquareProductW = PartW + SquareW - 1;
+  localparam int unsigned MagnitudeProductW = PartW + MagnitudeW - 1;
+  localparam int unsigned LevelProductW = 20;
   localparam int unsigned RoundShift = 8;
-  localparam int unsigned UpperShift = HalfW - RoundShift;
-  localparam int unsigned UpperKeepW = MET_W - UpperShift;
+  localparam int unsigned UpperKeepW = MET_W - PartW;
   localparam int unsigned LowerKeepW = LevelProductW - RoundShift;
   localparam int unsigned TermSumW = MET_W + 2;
-  localparam int unsigned MetricSumW = MET_W + 1;
+  localparam int unsigned SplitW = MET_W / 2;
 
   typedef logic signed [ClampW-1:0] clamp_t;
   typedef logic signed [DistanceW-1:0] distance_t;
+  typedef logic [MagnitudeW-1:0] magnitude_t;
   typedef logic [SquareW-1:0] square_t;
-  typedef logic [HalfW-1:0] half_t;
+  typedef logic [PartW-1:0] part_t;
   typedef logic [SquareProductW-1:0] square_product_t;
-  typedef logic signed [DistanceProductW-1:0] distance_product_t;
+  typedef logic [MagnitudeProductW-1:0] magnitude_product_t;
   typedef logic [LevelProductW-1:0] level_product_t;
   typedef logic [LEVEL_W-1:0] level_t;
-  typedef logic [OffsetW-1:0] offset_t;
   typedef logic [CountW-1:0] count_t;
   typedef logic signed [ClampW-LevelShift:0] coarse_t;
   typedef logic signed [ClampW-GridShift:0] grid_t;
@@ -96,6 +97,12 @@ module dh_ped
     logic [MET_W-1:0] value;
   } term_t;
 
+  // Upper half of a picked term
+  typedef struct packed {
+    logic saturated;
+    logic [MET_W-SplitW-1:0] value;
+  } high_t;
+
   logic [Latency-1:0] valid_q;
 
   // Survivor fields in step with the pipeline
@@ -103,26 +110,30 @@ module dh_ped
   logic [BOX_DELAY-1:0][NumAxes-1:0][LEVEL_W-1:0] level_q;
   logic [BOX_DELAY-1:0] survivor_valid_q;
   logic [WeightDepth-1:0][WT_W-1:0] weight_q;
-  logic [BOX_DELAY-1:0][MET_W-1:0] metric_q;
+  logic [MetricDepth-1:0][MET_W-1:0] metric_q;
 
   // Early part
   level_t [NumAxes-1:0] level_d;
   distance_t [NumAxes-1:0] distance_d;
   logic [DistanceDepth-1:0][NumAxes-1:0][DistanceW-1:0] distance_q;
   square_t [NumAxes-1:0] square_q;
-  square_product_t [NumAxes-1:0][NumHalves-1:0] square_product_q;
-  distance_product_t [NumAxes-1:0][NumHalves-1:0] distance_product_q;
+  magnitude_t [NumAxes-1:0] magnitude_q;
+  logic [SignDepth-1:0][NumAxes-1:0] negative_q;
+  square_product_t [NumAxes-1:0][NumParts-1:0] square_product_q;
+  magnitude_product_t [NumAxes-1:0][NumParts-1:0] magnitude_product_q;
   logic [NumAxes-1:0][NumLevels-1:0][UpperKeepW-1:0] upper_d, upper_q;
   logic [NumAxes-1:0][NumLevels-1:0] upper_over_d, upper_over_q;
+  logic [NumAxes-1:0][NumLevels-1:0][LevelProductW-1:0] middle_d, middle_q;
   logic [NumAxes-1:0][NumLevels-1:0][LowerKeepW-1:0] lower_d, lower_q;
   term_t [NumAxes-1:0][NumLevels-1:0] term_d, term_q;
 
   // Late part
-  offset_t [NumAxes-1:0] offset_d, offset_q;
   logic [1:0][NumAxes-1:0][LEVEL_W-1:0] box_lo_q;
   logic [1:0][NumAxes-1:0][WIDTH_W-1:0] box_width_q;
   logic [1:0] box_survivor_q;
   term_t [NumAxes-1:0][SideLevels-1:0] pick_d, pick_q;
+  logic [N_CHILD-1:0][SplitW:0] low_sum_d, low_sum_q;
+  high_t [NumAxes-1:0][SideLevels-1:0] high_d, high_q;
   logic [N_CHILD-1:0] child_valid_d, child_valid_q;
   logic [N_CHILD-1:0][MET_W-1:0] metric_d, metric_out_q;
   logic [NumAxes-1:0][SideLevels-1:0][SYM_W-1:0] side_sym_d, side_sym_q;
@@ -179,63 +190,93 @@ module dh_ped
 
   // Survivor delay
   always_ff @(posedge clk_i) begin
-    mod_q            <= {mod_q[BOX_DELAY:0], modulation_i};
-    level_q          <= {level_q[BOX_DELAY-2:0], level_d};
-    survivor_valid_q <= {survivor_valid_q[BOX_DELAY-2:0], survivor_valid_i};
-    weight_q         <= {weight_q[WeightDepth-2:0], weight_i};
-    metric_q         <= {metric_q[BOX_DELAY-2:0], metric_i};
-    distance_q       <= {distance_q[DistanceDepth-2:0], distance_d};
+    mod_q[0]            <= modulation_i;
+    level_q[0]          <= level_d;
+    survivor_valid_q[0] <= survivor_valid_i;
+    weight_q[0]         <= weight_i;
+    metric_q[0]         <= metric_i;
+    distance_q[0]       <= distance_d;
+    for (int stage = 1; stage < BOX_DELAY + 2; stage++) begin
+      mod_q[stage] <= mod_q[stage-1];
+    end
+    for (int stage = 1; stage < BOX_DELAY; stage++) begin
+      level_q[stage]          <= level_q[stage-1];
+      survivor_valid_q[stage] <= survivor_valid_q[stage-1];
+    end
+    for (int stage = 1; stage < WeightDepth; stage++) begin
+      weight_q[stage] <= weight_q[stage-1];
+    end
+    for (int stage = 1; stage < MetricDepth; stage++) begin
+      metric_q[stage] <= metric_q[stage-1];
+    end
+    for (int stage = 1; stage < DistanceDepth; stage++) begin
+      distance_q[stage] <= distance_q[stage-1];
+    end
   end
 
-  // S = rnd(d^2, 10), then w_h S and w_h d for each weight half
+  // S = rnd(d^2, 10), and d as sign and magnitude
   always_ff @(posedge clk_i) begin
     for (int axis = 0; axis < NumAxes; axis++) begin
       distance_t distance;
       logic [2*DistanceW-1:0] power;
-      distance = distance_q[DistanceDepth-2][axis];
+      distance = distance_q[DistanceDepth-1][axis];
       power = (2 * DistanceW)'(distance * distance) + (2 * DistanceW)'(1 << (SquareShift - 1));
       square_q[axis] <= SquareW'(power >> SquareShift);
+      magnitude_q[axis] <= magnitude_t'(distance < 0 ? -distance : distance);
+      negative_q[0][axis] <= distance < 0;
+    end
+    for (int stage = 1; stage < SignDepth; stage++) begin
+      negative_q[stage] <= negative_q[stage-1];
     end
   end
 
+  // w_t S and w_t |d| for each weight byte. S reaches 256 and |d| reaches 512 only as a lone top
+  // bit, so that bit takes a shifted copy of the weight in place of a row of the multiplier.
   always_ff @(posedge clk_i) begin
     for (int axis = 0; axis < NumAxes; axis++) begin
-      for (int half = 0; half < NumHalves; half++) begin
-        half_t weight_half;
-        weight_half = weight_q[WeightDepth-2][half*HalfW+:HalfW];
-        square_product_q[axis][half] <= square_product_t'(weight_half * square_q[axis]);
-        distance_product_q[axis][half] <= distance_product_t'(
-            $signed({1'b0, weight_half}) * $signed(distance_q[DistanceDepth-1][axis]));
+      for (int part = 0; part < NumParts; part++) begin
+        part_t weight_part;
+        weight_part = weight_q[WeightDepth-2][part*PartW+:PartW];
+        square_product_q[axis][part] <=
+            square_product_t'(weight_part * square_q[axis][SquareW-2:0]) |
+            (square_q[axis][SquareW-1] ? square_product_t'(weight_part) << (SquareW - 1) : '0);
+        magnitude_product_q[axis][part] <=
+            magnitude_product_t'(weight_part * magnitude_q[axis][MagnitudeW-2:0]) |
+            (magnitude_q[axis][MagnitudeW-1] ?
+             magnitude_product_t'(weight_part) << (MagnitudeW - 1) : '0);
       end
     end
   end
 
-  // w_h T(k0 + s) = w_h S - s w_h d + 256 s^2 w_h. The true value lies in [0, 2^24), so the sum
-  // wraps to it. The low half carries the rounding bias of rnd(w T, 8).
+  // w_t T = w_t S + 256 s^2 w_t -+ |s| w_t |d| for the levels k0 -+ s on the far and near side of d.
+  // Entry idx holds k0 - 2 + idx for d >= 0 and k0 + 2 - idx for d < 0, so the sign of d waits for
+  // the pick. The true values lie in [0, 2^20), so the sums wrap to them. The low byte carries the
+  // rounding bias of rnd(w T, 8).
   always_comb begin
     for (int axis = 0; axis < NumAxes; axis++) begin
       for (int idx = 0; idx < NumLevels; idx++) begin
-        level_product_t [NumHalves-1:0] product;
-        for (int half = 0; half < NumHalves; half++) begin
-          product[half] = level_product_t'(square_product_q[axis][half]);
+        level_product_t [NumParts-1:0] product;
+        for (int part = 0; part < NumParts; part++) begin
+          product[part] = level_product_t'(square_product_q[axis][part]);
           if (idx != int'(CenterLevel)) begin
             int unsigned magnitude;
             level_product_t slope;
             level_product_t curve;
             magnitude = idx > int'(CenterLevel) ? idx - CenterLevel : CenterLevel - idx;
-            slope = level_product_t'(distance_product_q[axis][half]) << (magnitude - 1);
-            curve = level_product_t'(weight_q[WeightDepth-1][half*HalfW+:HalfW]) <<
+            slope = level_product_t'(magnitude_product_q[axis][part]) << (magnitude - 1);
+            curve = level_product_t'(weight_q[WeightDepth-1][part*PartW+:PartW]) <<
                 (GridShift + 2 * (magnitude - 1));
-            if (idx > int'(CenterLevel)) begin
-              product[half] = product[half] - slope + curve;
+            if (idx < int'(CenterLevel)) begin
+              product[part] = product[part] + curve + slope;
             end else begin
-              product[half] = product[half] + slope + curve;
+              product[part] = product[part] + curve - slope;
             end
           end
         end
         product[0] = product[0] + level_product_t'(1 << (RoundShift - 1));
-        upper_d[axis][idx] = product[1][UpperKeepW-1:0];
-        upper_over_d[axis][idx] = |product[1][LevelProductW-1:UpperKeepW];
+        upper_d[axis][idx] = product[2][UpperKeepW-1:0];
+        upper_over_d[axis][idx] = |product[2][LevelProductW-1:UpperKeepW];
+        middle_d[axis][idx] = product[1];
         lower_d[axis][idx] = product[0][LevelProductW-1:RoundShift];
       end
     end
@@ -244,6 +285,7 @@ module dh_ped
   always_ff @(posedge clk_i) begin
     upper_q      <= upper_d;
     upper_over_q <= upper_over_d;
+    middle_q     <= middle_d;
     lower_q      <= lower_d;
   end
 
@@ -252,9 +294,10 @@ module dh_ped
     for (int axis = 0; axis < NumAxes; axis++) begin
       for (int idx = 0; idx < NumLevels; idx++) begin
         logic [TermSumW-1:0] sum;
-        sum = (TermSumW'(upper_q[axis][idx]) << UpperShift) + TermSumW'(lower_q[axis][idx]);
+        sum = (TermSumW'(upper_q[axis][idx]) << PartW) + TermSumW'(middle_q[axis][idx]) +
+            TermSumW'(lower_q[axis][idx]);
         if (axis == 0) begin
-          sum = sum + TermSumW'(metric_q[BOX_DELAY-1]);
+          sum = sum + TermSumW'(metric_q[MetricDepth-1]);
         end
         term_d[axis][idx].saturated = upper_over_q[axis][idx] || (|sum[TermSumW-1:MET_W]);
         term_d[axis][idx].value = sum[MET_W-1:0];
@@ -266,28 +309,17 @@ module dh_ped
     term_q <= term_d;
   end
 
-  // Box position among the five levels, k0 - 2 .. k0 + 2
-  always_comb begin
-    for (int axis = 0; axis < NumAxes; axis++) begin
-      offset_d[axis] = offset_t'(box_lo_i[axis] - level_q[BOX_DELAY-1][axis] + level_t'(CenterLevel));
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    offset_q       <= offset_d;
-    box_lo_q       <= {box_lo_q[0], box_lo_i};
-    box_width_q    <= {box_width_q[0], box_width_i};
-    box_survivor_q <= {box_survivor_q[0], survivor_valid_q[BOX_DELAY-1]};
-  end
-
   // Pick the terms of the box levels; a position past the five levels is never a valid child
   always_comb begin
     for (int axis = 0; axis < NumAxes; axis++) begin
+      level_t offset;
+      offset = box_lo_i[axis] - level_q[BOX_DELAY-1][axis] + level_t'(CenterLevel);
       for (int pos = 0; pos < SideLevels; pos++) begin
         pick_d[axis][pos] = '0;
-        for (int idx = pos; idx < NumLevels; idx++) begin
-          if (int'(offset_q[axis]) + pos == idx) begin
-            pick_d[axis][pos] = term_q[axis][idx];
+        for (int level = pos; level < NumLevels; level++) begin
+          if (offset == level_t'(level - pos)) begin
+            pick_d[axis][pos] =
+                term_q[axis][negative_q[SignDepth-1][axis] ? NumLevels - 1 - level : level];
           end
         end
       end
@@ -295,7 +327,31 @@ module dh_ped
   end
 
   always_ff @(posedge clk_i) begin
-    pick_q <= pick_d;
+    pick_q         <= pick_d;
+    box_lo_q       <= {box_lo_q[0], box_lo_i};
+    box_width_q    <= {box_width_q[0], box_width_i};
+    box_survivor_q <= {box_survivor_q[0], survivor_valid_q[BOX_DELAY-1]};
+  end
+
+  // Lower halves of each child's sum, with their carry
+  always_comb begin
+    for (int qo = 0; qo < SideLevels; qo++) begin
+      for (int io = 0; io < SideLevels; io++) begin
+        low_sum_d[SideLevels*qo+io] = (SplitW + 1)'(pick_q[0][io].value[SplitW-1:0]) +
+            (SplitW + 1)'(pick_q[1][qo].value[SplitW-1:0]);
+      end
+    end
+    for (int axis = 0; axis < NumAxes; axis++) begin
+      for (int pos = 0; pos < SideLevels; pos++) begin
+        high_d[axis][pos].saturated = pick_q[axis][pos].saturated;
+        high_d[axis][pos].value = pick_q[axis][pos].value[MET_W-1:SplitW];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    low_sum_q <= low_sum_d;
+    high_q    <= high_d;
   end
 
   // Grid value 2k - (M - 1) of level k
@@ -307,24 +363,28 @@ module dh_ped
   always_comb begin
     for (int axis = 0; axis < NumAxes; axis++) begin
       for (int pos = 0; pos < SideLevels; pos++) begin
-        side_sym_d[axis][pos] = grid_value(count_t'(box_lo_q[1][axis]) + count_t'(pos), mod_q[BOX_DELAY+1]);
+        side_sym_d[axis][pos] =
+            grid_value(count_t'(box_lo_q[1][axis]) + count_t'(pos), mod_q[BOX_DELAY+1]);
       end
     end
 
     for (int qo = 0; qo < SideLevels; qo++) begin
       for (int io = 0; io < SideLevels; io++) begin
         int unsigned slot;
-        logic [MetricSumW-1:0] sum;
+        logic [MET_W-SplitW:0] high_sum;
         slot = SideLevels * qo + io;
-        sum = MetricSumW'(pick_q[0][io].value) + MetricSumW'(pick_q[1][qo].value);
+        high_sum = (MET_W - SplitW + 1)'(high_q[0][io].value) +
+            (MET_W - SplitW + 1)'(high_q[1][qo].value) +
+            (MET_W - SplitW + 1)'(low_sum_q[slot][SplitW]);
         child_valid_d[slot] = box_survivor_q[1] &&
             io < int'(box_width_q[1][0]) && qo < int'(box_width_q[1][1]);
         if (!child_valid_d[slot]) begin
           metric_d[slot] = '0;
-        end else if (pick_q[0][io].saturated || pick_q[1][qo].saturated || sum[MET_W]) begin
+        end else if (high_q[0][io].saturated || high_q[1][qo].saturated ||
+                     high_sum[MET_W-SplitW]) begin
           metric_d[slot] = MET_MAX;
         end else begin
-          metric_d[slot] = sum[MET_W-1:0];
+          metric_d[slot] = {high_sum[MET_W-SplitW-1:0], low_sum_q[slot][SplitW-1:0]};
         end
       end
     end
@@ -360,8 +420,11 @@ module dh_ped
                count_t'(level_q[BOX_DELAY-1][axis]) &&
                count_t'(box_lo_i[axis]) + count_t'(box_width_i[axis]) <=
                count_t'(level_q[BOX_DELAY-1][axis]) + count_t'(NumLevels - CenterLevel))
+    // The products take the top bit of S and |d| as a lone bit
+    `DH_ASSERT(SquareInRange_A, square_q[axis] <= square_t'(1 << (SquareW - 1)))
+    `DH_ASSERT(MagnitudeInRange_A, magnitude_q[axis] <= magnitude_t'(1 << (MagnitudeW - 1)))
   end
-  `DH_ASSERT(DelayLongEnough_A, BOX_DELAY >= 4)
+  `DH_ASSERT(DelayLongEnough_A, BOX_DELAY >= 5)
   `DH_ASSERT_KNOWN(ChildrenKnown_A, valid_o ? {child_valid_o, metric_o, sym_o} : '0)
 
 endmodule
