@@ -48,11 +48,11 @@ module dh_ped
   localparam int unsigned LevelShift = 9;
   localparam int unsigned GridShift = 8;
 
-  // Stages before the box: slice, distance delay, square, products, level products, axis terms
-  localparam int unsigned DistanceDepth = BOX_DELAY - 4;
+  // Stages before the box: slice, square, partial products, products, level products, axis terms
+  localparam int unsigned DistanceDepth = BOX_DELAY - 5;
   localparam int unsigned WeightDepth = BOX_DELAY - 2;
   localparam int unsigned MetricDepth = BOX_DELAY - 1;
-  localparam int unsigned SignDepth = BOX_DELAY - 2;
+  localparam int unsigned SignDepth = 5;
 
   // The clamped estimate holds +-(16 + 1) 256, and its distance to k0 is at most 512
   localparam int unsigned ClampW = 14;
@@ -66,6 +66,14 @@ module dh_ped
   localparam int unsigned PartW = WT_W / NumParts;
   localparam int unsigned SquareProductW = PartW + SquareW - 1;
   localparam int unsigned MagnitudeProductW = PartW + MagnitudeW - 1;
+  localparam int unsigned SquareSplit = 4;
+  localparam int unsigned MagnitudeSplit = 5;
+  localparam int unsigned SquareLowW = PartW + SquareSplit;
+  localparam int unsigned SquareHighW = PartW + SquareW - 1 - SquareSplit;
+  localparam int unsigned MagnitudeLowW = PartW + MagnitudeSplit;
+  localparam int unsigned MagnitudeHighW = PartW + MagnitudeW - 1 - MagnitudeSplit;
+  localparam int unsigned RowCount = 5;
+  localparam int unsigned RowProductW = PartW + RowCount;
   localparam int unsigned LevelProductW = 20;
   localparam int unsigned RoundShift = 8;
   localparam int unsigned UpperKeepW = MET_W - PartW;
@@ -119,6 +127,10 @@ module dh_ped
   square_t [NumAxes-1:0] square_q;
   magnitude_t [NumAxes-1:0] magnitude_q;
   logic [SignDepth-1:0][NumAxes-1:0] negative_q;
+  logic [NumAxes-1:0][NumParts-1:0][SquareLowW-1:0] square_low_q;
+  logic [NumAxes-1:0][NumParts-1:0][SquareHighW-1:0] square_high_q;
+  logic [NumAxes-1:0][NumParts-1:0][MagnitudeLowW-1:0] magnitude_low_q;
+  logic [NumAxes-1:0][NumParts-1:0][MagnitudeHighW-1:0] magnitude_high_q;
   square_product_t [NumAxes-1:0][NumParts-1:0] square_product_q;
   magnitude_product_t [NumAxes-1:0][NumParts-1:0] magnitude_product_q;
   logic [NumAxes-1:0][NumLevels-1:0][UpperKeepW-1:0] upper_d, upper_q;
@@ -157,7 +169,7 @@ module dh_ped
     coarse_t half;
     grid_t grid;
     levels = axis_levels(modulation);
-    limit = (E_W'(levels) + E_W'(1)) << GridShift;
+    limit  = (E_W'(levels) + E_W'(1)) << GridShift;
     if (e > limit) begin
       clamped = clamp_t'(limit);
     end else if (e < -limit) begin
@@ -230,28 +242,64 @@ module dh_ped
     end
   end
 
-  // w_t S and w_t |d| for each weight byte. S reaches 256 and |d| reaches 512 only as a lone top
-  // bit, so that bit takes a shifted copy of the weight in place of a row of the multiplier.
+  // Short product as a sum of rows, one shifted copy of the weight byte for each set bit of the factor
+  function automatic logic [RowProductW-1:0] row_product(input part_t weight,
+                                                         input logic [RowCount-1:0] factor);
+    logic [RowProductW-1:0] sum;
+    sum = '0;
+    for (int row = 0; row < RowCount; row++) begin
+      sum = sum + (RowProductW'(weight & {PartW{factor[row]}}) << row);
+    end
+    return sum;
+  endfunction
+
+  // w_t S and w_t |d| for each weight byte, as a low and a high partial product summed in the next
+  // stage. S reaches 256 and |d| reaches 512 only as a lone top bit, so that bit selects a shifted copy
+  // of the weight in place of the rows of the high partial product.
   always_ff @(posedge clk_i) begin
     for (int axis = 0; axis < NumAxes; axis++) begin
       for (int part = 0; part < NumParts; part++) begin
         part_t weight_part;
-        weight_part = weight_q[WeightDepth-2][part*PartW+:PartW];
-        square_product_q[axis][part] <=
-            square_product_t'(weight_part * square_q[axis][SquareW-2:0]) |
-            (square_q[axis][SquareW-1] ? square_product_t'(weight_part) << (SquareW - 1) : '0);
-        magnitude_product_q[axis][part] <=
-            magnitude_product_t'(weight_part * magnitude_q[axis][MagnitudeW-2:0]) |
-            (magnitude_q[axis][MagnitudeW-1] ?
-             magnitude_product_t'(weight_part) << (MagnitudeW - 1) : '0);
+        weight_part = weight_q[WeightDepth-3][part*PartW+:PartW];
+        square_low_q[axis][part] <= SquareLowW'(row_product(
+            weight_part, RowCount'(square_q[axis][SquareSplit-1:0])
+        ));
+        square_high_q[axis][part] <= SquareHighW'(row_product(
+            weight_part, RowCount'(square_q[axis][SquareW-2:SquareSplit])
+        ));
+        if (square_q[axis][SquareW-1]) begin
+          square_high_q[axis][part] <= SquareHighW'(weight_part) << (SquareW - 1 - SquareSplit);
+        end
+        magnitude_low_q[axis][part] <= MagnitudeLowW'(row_product(
+            weight_part, RowCount'(magnitude_q[axis][MagnitudeSplit-1:0])
+        ));
+        magnitude_high_q[axis][part] <= MagnitudeHighW'(row_product(
+            weight_part, RowCount'(magnitude_q[axis][MagnitudeW-2:MagnitudeSplit])
+        ));
+        if (magnitude_q[axis][MagnitudeW-1]) begin
+          magnitude_high_q[axis][part] <=
+              MagnitudeHighW'(weight_part) << (MagnitudeW - 1 - MagnitudeSplit);
+        end
       end
     end
   end
 
-  // w_t T = w_t S + 256 s^2 w_t -+ |s| w_t |d| for the levels k0 -+ s on the far and near side of d.
-  // Entry idx holds k0 - 2 + idx for d >= 0 and k0 + 2 - idx for d < 0, so the sign of d waits for
-  // the pick. The true values lie in [0, 2^20), so the sums wrap to them. The low byte carries the
-  // rounding bias of rnd(w T, 8).
+  always_ff @(posedge clk_i) begin
+    for (int axis = 0; axis < NumAxes; axis++) begin
+      for (int part = 0; part < NumParts; part++) begin
+        square_product_q[axis][part] <= square_product_t'(square_low_q[axis][part]) +
+            (square_product_t'(square_high_q[axis][part]) << SquareSplit);
+        magnitude_product_q[axis][part] <= magnitude_product_t'(magnitude_low_q[axis][part]) +
+            (magnitude_product_t'(magnitude_high_q[axis][part]) << MagnitudeSplit);
+      end
+    end
+  end
+
+  // The level s steps from k0 away from the estimate has w_t T = w_t S + 256 s^2 w_t + s w_t |d|, and
+  // the level s steps towards it the same with - s w_t |d|. Entry idx is 2 - idx steps away or idx - 2
+  // steps towards, so it holds level k0 - 2 + idx for d >= 0 and k0 + 2 - idx for d < 0, and the sign
+  // of d waits for the pick. The true values lie in [0, 2^20), so the sums wrap to them. The low byte
+  // carries the rounding bias of rnd(w T, 8).
   always_comb begin
     for (int axis = 0; axis < NumAxes; axis++) begin
       for (int idx = 0; idx < NumLevels; idx++) begin
@@ -421,10 +469,12 @@ module dh_ped
                count_t'(box_lo_i[axis]) + count_t'(box_width_i[axis]) <=
                count_t'(level_q[BOX_DELAY-1][axis]) + count_t'(NumLevels - CenterLevel))
     // The products take the top bit of S and |d| as a lone bit
-    `DH_ASSERT(SquareInRange_A, square_q[axis] <= square_t'(1 << (SquareW - 1)))
-    `DH_ASSERT(MagnitudeInRange_A, magnitude_q[axis] <= magnitude_t'(1 << (MagnitudeW - 1)))
+    `DH_ASSERT(SquareInRange_A,
+               valid_q[DistanceDepth] |-> square_q[axis] <= square_t'(1 << (SquareW - 1)))
+    `DH_ASSERT(MagnitudeInRange_A,
+               valid_q[DistanceDepth] |-> magnitude_q[axis] <= magnitude_t'(1 << (MagnitudeW - 1)))
   end
-  `DH_ASSERT(DelayLongEnough_A, BOX_DELAY >= 5)
+  `DH_ASSERT(DelayLongEnough_A, BOX_DELAY >= 6)
   `DH_ASSERT_KNOWN(ChildrenKnown_A, valid_o ? {child_valid_o, metric_o, sym_o} : '0)
 
 endmodule
