@@ -54,8 +54,9 @@ module dh_ped
   localparam int unsigned MetricDepth = BOX_DELAY - 1;
   localparam int unsigned SignDepth = 5;
 
-  // The clamped estimate holds +-(16 + 1) 256, and its distance to k0 is at most 512
-  localparam int unsigned ClampW = 14;
+  // The distance of the clamped estimate to k0 is at most 512, and inside the outer levels the
+  // estimate in level spacings with k0 - M / 2 fits LEVEL_W + 2 bits
+  localparam int unsigned CoarseW = LEVEL_W + 2;
   localparam int unsigned DistanceW = 11;
   localparam int unsigned MagnitudeW = DistanceW - 1;
   localparam int unsigned SquareShift = 10;
@@ -81,7 +82,6 @@ module dh_ped
   localparam int unsigned TermSumW = MET_W + 2;
   localparam int unsigned SplitW = MET_W / 2;
 
-  typedef logic signed [ClampW-1:0] clamp_t;
   typedef logic signed [DistanceW-1:0] distance_t;
   typedef logic [MagnitudeW-1:0] magnitude_t;
   typedef logic [SquareW-1:0] square_t;
@@ -91,8 +91,7 @@ module dh_ped
   typedef logic [LevelProductW-1:0] level_product_t;
   typedef logic [LEVEL_W-1:0] level_t;
   typedef logic [CountW-1:0] count_t;
-  typedef logic signed [ClampW-LevelShift:0] coarse_t;
-  typedef logic signed [ClampW-GridShift:0] grid_t;
+  typedef logic signed [CoarseW-1:0] coarse_t;
 
   typedef struct packed {
     level_t level;
@@ -159,35 +158,40 @@ module dh_ped
     end
   end
 
-  // Clamp to +-(M + 1) 256, slice, and take the distance to the sliced level k0
+  // Slice, and take the distance to the sliced level k0 of the estimate clamped to +-(M + 1) 256.
+  // Inside +-256 M the distance is e mod 512 - 256. Within a level spacing beyond the outer levels k0
+  // sits on an outer level, so the distance is e mod 512 + 256 above and e mod 512 - 768 below, and
+  // the clamp holds it at +-512 further out. The compares thus work side by side on e.
   function automatic slice_t slice_axis(input logic signed [E_W-1:0] e, input dh_mod_e modulation);
     slice_t slice;
     count_t levels;
-    logic signed [E_W-1:0] limit;
-    clamp_t clamped;
-    coarse_t coarse;
     coarse_t half;
-    grid_t grid;
+    coarse_t coarse;
+    logic signed [E_W-1:0] border;
+    distance_t low;
     levels = axis_levels(modulation);
-    limit  = (E_W'(levels) + E_W'(1)) << GridShift;
-    if (e > limit) begin
-      clamped = clamp_t'(limit);
-    end else if (e < -limit) begin
-      clamped = clamp_t'(-limit);
+    half = coarse_t'(levels) >>> 1;
+    coarse = coarse_t'(e >>> LevelShift);
+    border = E_W'(levels) << GridShift;
+    low = distance_t'(e[LevelShift-1:0]);
+    if (e > border + E_W'(1 << GridShift)) begin
+      slice.distance = distance_t'(2 << GridShift);
+    end else if (e >= border) begin
+      slice.distance = low + distance_t'(1 << GridShift);
+    end else if (e >= -border) begin
+      slice.distance = low - distance_t'(1 << GridShift);
+    end else if (e >= -border - E_W'(1 << GridShift)) begin
+      slice.distance = low - distance_t'(3 << GridShift);
     end else begin
-      clamped = clamp_t'(e);
+      slice.distance = -distance_t'(2 << GridShift);
     end
-    half   = coarse_t'(levels) >>> 1;
-    coarse = coarse_t'(clamped >>> LevelShift) + half;
-    if (coarse < 0) begin
+    if (e < -border) begin
       slice.level = '0;
-    end else if (coarse >= coarse_t'(levels)) begin
+    end else if (e >= border) begin
       slice.level = level_t'(levels - count_t'(1));
     end else begin
-      slice.level = level_t'(coarse);
+      slice.level = level_t'(coarse + half);
     end
-    grid = grid_t'({slice.level, 1'b0}) - grid_t'(levels) + grid_t'(1);
-    slice.distance = distance_t'(clamped - (clamp_t'(grid) <<< GridShift));
     return slice;
   endfunction
 
