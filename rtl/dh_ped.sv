@@ -1,10 +1,10 @@
 // Partial Euclidean distances and metrics of the 16 children of one survivor
 //
-// The box from the cluster selector arrives BOX_DELAY cycles after the estimate. Every box level lies
-// within two levels of the sliced level k0, so we compute the distances and squares of those five levels
-// per axis while the selector runs (each square in two stages of 8-bit halves), and only pick and add
-// them once the box is known. Each child then
-// takes one sum of squares, a 24x22 multiply split over two stages, and a saturating add.
+// Every box level lies within two levels of the sliced level k0, so we weight the squares of those five
+// levels on each axis while the cluster selector runs. With d the clamped distance to k0 and S = rnd(d^2, 10),
+// level k0 + s has the rounded square S - s d + 256 s^2, so one square and two products per weight byte
+// serve all five levels. Once the box arrives we pick its levels, and each child's metric is one
+// saturating add, split over two stages, of an I term that already holds the parent metric and a Q term.
 `include "dh_assert.svh"
 
 module dh_ped
@@ -41,66 +41,113 @@ module dh_ped
   localparam int unsigned Latency = BOX_DELAY + 3;
 
   localparam int unsigned NumAxes = 2;
+  localparam int unsigned NumParts = 3;
   localparam int unsigned SideLevels = 4;
   localparam int unsigned NumLevels = 5;
+  localparam int unsigned CenterLevel = 2;
   localparam int unsigned LevelShift = 9;
-  localparam int unsigned HalfShift = 8;
+  localparam int unsigned GridShift = 8;
 
-  // Stages of the early part: estimate delay, distances, partial squares, squares
-  localparam int unsigned EstimateDepth = BOX_DELAY - 3;
+  // Stages before the box: slice, square, partial products, products, level products, axis terms
+  localparam int unsigned DistanceDepth = BOX_DELAY - 5;
+  localparam int unsigned WeightDepth = BOX_DELAY - 2;
+  localparam int unsigned MetricDepth = BOX_DELAY - 1;
+  localparam int unsigned SignDepth = 5;
 
-  localparam int unsigned BaseW = LEVEL_W + 2;
-  localparam int unsigned GridW = BaseW + 2;
-  localparam int unsigned DiffW = 16;
-  localparam int unsigned SquareW = 2 * DiffW - 1;
-  localparam int unsigned HalfW = DiffW / 2;
-  localparam int unsigned SumW = SquareW + 1;
-  localparam int unsigned DistShift = 10;
-  localparam int unsigned ScaledW = SumW - DistShift;
-  localparam int unsigned SplitW = ScaledW / 2;
-  localparam int unsigned PartW = WT_W + SplitW;
-  localparam int unsigned MetShift = 8;
-  localparam int unsigned MetKeepW = MET_W + MetShift;
-  localparam int unsigned MetSumW = MetKeepW + 2;
-  localparam int unsigned UpperKeepW = MetKeepW - SplitW;
+  // The distance of the clamped estimate to k0 is at most 512, and inside the outer levels the
+  // estimate in level spacings with k0 - M / 2 fits LEVEL_W + 2 bits
+  localparam int unsigned CoarseW = LEVEL_W + 2;
+  localparam int unsigned DistanceW = 11;
+  localparam int unsigned MagnitudeW = DistanceW - 1;
+  localparam int unsigned SquareShift = 10;
+  localparam int unsigned SquareW = 9;
+  localparam int unsigned CountW = LEVEL_W + 1;
 
-  typedef logic signed [BaseW-1:0] base_t;
-  typedef logic signed [GridW-1:0] grid_t;
-  typedef logic signed [DiffW-1:0] diff_t;
+  // Weight bytes and their products; a level product w_t rnd(dist^2, 10) stays below 255 2304
+  localparam int unsigned PartW = WT_W / NumParts;
+  localparam int unsigned SquareProductW = PartW + SquareW - 1;
+  localparam int unsigned MagnitudeProductW = PartW + MagnitudeW - 1;
+  localparam int unsigned SquareSplit = 4;
+  localparam int unsigned MagnitudeSplit = 5;
+  localparam int unsigned SquareLowW = PartW + SquareSplit;
+  localparam int unsigned SquareHighW = PartW + SquareW - 1 - SquareSplit;
+  localparam int unsigned MagnitudeLowW = PartW + MagnitudeSplit;
+  localparam int unsigned MagnitudeHighW = PartW + MagnitudeW - 1 - MagnitudeSplit;
+  localparam int unsigned RowCount = 5;
+  localparam int unsigned RowProductW = PartW + RowCount;
+  localparam int unsigned LevelProductW = 20;
+  localparam int unsigned RoundShift = 8;
+  localparam int unsigned UpperKeepW = MET_W - PartW;
+  localparam int unsigned LowerKeepW = LevelProductW - RoundShift;
+  localparam int unsigned TermSumW = MET_W + 2;
+  localparam int unsigned SplitW = MET_W / 2;
+
+  typedef logic signed [DistanceW-1:0] distance_t;
+  typedef logic [MagnitudeW-1:0] magnitude_t;
   typedef logic [SquareW-1:0] square_t;
-  typedef logic signed [HalfW-1:0] high_half_t;
-  typedef logic signed [HalfW:0] low_half_t;
-  typedef logic signed [2*HalfW-1:0] high_square_t;
-  typedef logic signed [2*HalfW:0] cross_t;
-  typedef logic [2*HalfW-1:0] low_square_t;
-  typedef logic [ScaledW-1:0] scaled_t;
   typedef logic [PartW-1:0] part_t;
-  typedef logic [LEVEL_W:0] count_t;
+  typedef logic [SquareProductW-1:0] square_product_t;
+  typedef logic [MagnitudeProductW-1:0] magnitude_product_t;
+  typedef logic [LevelProductW-1:0] level_product_t;
+  typedef logic [LEVEL_W-1:0] level_t;
+  typedef logic [CountW-1:0] count_t;
+  typedef logic signed [CoarseW-1:0] coarse_t;
+
+  typedef struct packed {
+    level_t level;
+    distance_t distance;
+  } slice_t;
+
+  // Weighted square of one level on one axis: saturated, or the value below 2^20
+  typedef struct packed {
+    logic saturated;
+    logic [MET_W-1:0] value;
+  } term_t;
+
+  // Upper half of a picked term
+  typedef struct packed {
+    logic saturated;
+    logic [MET_W-SplitW-1:0] value;
+  } high_t;
 
   logic [Latency-1:0] valid_q;
 
-  // Early part
-  base_t [NumAxes-1:0] base_d;
-  dh_cplx_e_t [EstimateDepth-1:0] e_q;
-  logic [BOX_DELAY-1:0][NumAxes-1:0][BaseW-1:0] base_q;
-  dh_mod_e [BOX_DELAY-1:0] mod_q;
+  // Survivor fields in step with the pipeline
+  dh_mod_e [BOX_DELAY+1:0] mod_q;
+  logic [BOX_DELAY-1:0][NumAxes-1:0][LEVEL_W-1:0] level_q;
   logic [BOX_DELAY-1:0] survivor_valid_q;
-  logic [BOX_DELAY:0][WT_W-1:0] weight_q;
-  logic [BOX_DELAY+1:0][MET_W-1:0] metric_q;
-  diff_t [NumAxes-1:0][NumLevels-1:0] diff_d, diff_q;
-  high_square_t [NumAxes-1:0][NumLevels-1:0] high_square_q;
-  cross_t [NumAxes-1:0][NumLevels-1:0] cross_q;
-  low_square_t [NumAxes-1:0][NumLevels-1:0] low_square_q;
-  high_half_t [NumAxes-1:0][NumLevels-1:0] high_half;
-  low_half_t [NumAxes-1:0][NumLevels-1:0] low_half;
-  square_t [NumAxes-1:0][NumLevels-1:0] square_q;
+  logic [WeightDepth-1:0][WT_W-1:0] weight_q;
+  logic [MetricDepth-1:0][MET_W-1:0] metric_q;
 
-  // Late part, one entry per child
-  scaled_t [N_CHILD-1:0] scaled_d, scaled_q;
-  logic [N_CHILD-1:0] child_valid_d, child_valid_q1, child_valid_q2, child_valid_q3;
-  dh_sym_t [N_CHILD-1:0] sym_d, sym_q1, sym_q2, sym_q3;
-  part_t [N_CHILD-1:0] upper_part_q, lower_part_q;
-  logic [N_CHILD-1:0][MET_W-1:0] metric_d, metric_q3;
+  // Early part
+  level_t [NumAxes-1:0] level_d;
+  distance_t [NumAxes-1:0] distance_d;
+  logic [DistanceDepth-1:0][NumAxes-1:0][DistanceW-1:0] distance_q;
+  square_t [NumAxes-1:0] square_q;
+  magnitude_t [NumAxes-1:0] magnitude_q;
+  logic [SignDepth-1:0][NumAxes-1:0] negative_q;
+  logic [NumAxes-1:0][NumParts-1:0][SquareLowW-1:0] square_low_q;
+  logic [NumAxes-1:0][NumParts-1:0][SquareHighW-1:0] square_high_q;
+  logic [NumAxes-1:0][NumParts-1:0][MagnitudeLowW-1:0] magnitude_low_q;
+  logic [NumAxes-1:0][NumParts-1:0][MagnitudeHighW-1:0] magnitude_high_q;
+  square_product_t [NumAxes-1:0][NumParts-1:0] square_product_q;
+  magnitude_product_t [NumAxes-1:0][NumParts-1:0] magnitude_product_q;
+  logic [NumAxes-1:0][NumLevels-1:0][UpperKeepW-1:0] upper_d, upper_q;
+  logic [NumAxes-1:0][NumLevels-1:0] upper_over_d, upper_over_q;
+  logic [NumAxes-1:0][NumLevels-1:0][LevelProductW-1:0] middle_d, middle_q;
+  logic [NumAxes-1:0][NumLevels-1:0][LowerKeepW-1:0] lower_d, lower_q;
+  term_t [NumAxes-1:0][NumLevels-1:0] term_d, term_q;
+
+  // Late part
+  logic [1:0][NumAxes-1:0][LEVEL_W-1:0] box_lo_q;
+  logic [1:0][NumAxes-1:0][WIDTH_W-1:0] box_width_q;
+  logic [1:0] box_survivor_q;
+  term_t [NumAxes-1:0][SideLevels-1:0] pick_d, pick_q;
+  logic [N_CHILD-1:0][SplitW:0] low_sum_d, low_sum_q;
+  high_t [NumAxes-1:0][SideLevels-1:0] high_d, high_q;
+  logic [N_CHILD-1:0] child_valid_d, child_valid_q;
+  logic [N_CHILD-1:0][MET_W-1:0] metric_d, metric_out_q;
+  logic [NumAxes-1:0][SideLevels-1:0][SYM_W-1:0] side_sym_d, side_sym_q;
 
   // Valid pipeline
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -111,199 +158,327 @@ module dh_ped
     end
   end
 
-  // Lowest of the five candidate levels, k0 - 2, with k0 the sliced level of the selector
-  function automatic base_t level_base(input logic signed [E_W-1:0] e, input dh_mod_e modulation);
+  // Slice, and take the distance to the sliced level k0 of the estimate clamped to +-(M + 1) 256.
+  // Inside +-256 M the distance is e mod 512 - 256. Within a level spacing beyond the outer levels k0
+  // sits on an outer level, so the distance is e mod 512 + 256 above and e mod 512 - 768 below, and
+  // the clamp holds it at +-512 further out. The compares thus work side by side on e.
+  function automatic slice_t slice_axis(input logic signed [E_W-1:0] e, input dh_mod_e modulation);
+    slice_t slice;
     count_t levels;
-    logic signed [E_W-1:0] half;
-    logic signed [E_W-1:0] coarse;
-    base_t k0;
+    coarse_t half;
+    coarse_t coarse;
+    logic signed [E_W-1:0] border;
+    distance_t low;
     levels = axis_levels(modulation);
-    half   = E_W'(levels >> 1);
-    coarse = e >>> LevelShift;
-    if (coarse < -half) begin
-      k0 = '0;
-    end else if (coarse >= half) begin
-      k0 = base_t'(levels) - base_t'(1);
+    half = coarse_t'(levels) >>> 1;
+    coarse = coarse_t'(e >>> LevelShift);
+    border = E_W'(levels) << GridShift;
+    low = distance_t'(e[LevelShift-1:0]);
+    if (e > border + E_W'(1 << GridShift)) begin
+      slice.distance = distance_t'(2 << GridShift);
+    end else if (e >= border) begin
+      slice.distance = low + distance_t'(1 << GridShift);
+    end else if (e >= -border) begin
+      slice.distance = low - distance_t'(1 << GridShift);
+    end else if (e >= -border - E_W'(1 << GridShift)) begin
+      slice.distance = low - distance_t'(3 << GridShift);
     end else begin
-      k0 = base_t'(coarse + half);
+      slice.distance = -distance_t'(2 << GridShift);
     end
-    return k0 - base_t'(2);
+    if (e < -border) begin
+      slice.level = '0;
+    end else if (e >= border) begin
+      slice.level = level_t'(levels - count_t'(1));
+    end else begin
+      slice.level = level_t'(coarse + half);
+    end
+    return slice;
   endfunction
 
-  assign base_d[0] = level_base(e_i.re, modulation_i);
-  assign base_d[1] = level_base(e_i.im, modulation_i);
+  always_comb begin
+    for (int axis = 0; axis < NumAxes; axis++) begin
+      slice_t slice;
+      slice = slice_axis(axis == 0 ? e_i.re : e_i.im, modulation_i);
+      level_d[axis] = slice.level;
+      distance_d[axis] = slice.distance;
+    end
+  end
 
-  // Survivor and estimate delay
+  // Survivor delay
   always_ff @(posedge clk_i) begin
-    e_q              <= {e_q[EstimateDepth-2:0], e_i};
-    base_q           <= {base_q[BOX_DELAY-2:0], base_d};
-    mod_q            <= {mod_q[BOX_DELAY-2:0], modulation_i};
-    survivor_valid_q <= {survivor_valid_q[BOX_DELAY-2:0], survivor_valid_i};
-    weight_q         <= {weight_q[BOX_DELAY-1:0], weight_i};
-    metric_q         <= {metric_q[BOX_DELAY:0], metric_i};
+    mod_q[0]            <= modulation_i;
+    level_q[0]          <= level_d;
+    survivor_valid_q[0] <= survivor_valid_i;
+    weight_q[0]         <= weight_i;
+    metric_q[0]         <= metric_i;
+    distance_q[0]       <= distance_d;
+    for (int stage = 1; stage < BOX_DELAY + 2; stage++) begin
+      mod_q[stage] <= mod_q[stage-1];
+    end
+    for (int stage = 1; stage < BOX_DELAY; stage++) begin
+      level_q[stage]          <= level_q[stage-1];
+      survivor_valid_q[stage] <= survivor_valid_q[stage-1];
+    end
+    for (int stage = 1; stage < WeightDepth; stage++) begin
+      weight_q[stage] <= weight_q[stage-1];
+    end
+    for (int stage = 1; stage < MetricDepth; stage++) begin
+      metric_q[stage] <= metric_q[stage-1];
+    end
+    for (int stage = 1; stage < DistanceDepth; stage++) begin
+      distance_q[stage] <= distance_q[stage-1];
+    end
+  end
+
+  // S = rnd(d^2, 10), and d as sign and magnitude
+  always_ff @(posedge clk_i) begin
+    for (int axis = 0; axis < NumAxes; axis++) begin
+      distance_t distance;
+      logic [2*DistanceW-1:0] power;
+      distance = distance_q[DistanceDepth-1][axis];
+      power = (2 * DistanceW)'(distance * distance) + (2 * DistanceW)'(1 << (SquareShift - 1));
+      square_q[axis] <= SquareW'(power >> SquareShift);
+      magnitude_q[axis] <= magnitude_t'(distance < 0 ? -distance : distance);
+      negative_q[0][axis] <= distance < 0;
+    end
+    for (int stage = 1; stage < SignDepth; stage++) begin
+      negative_q[stage] <= negative_q[stage-1];
+    end
+  end
+
+  // Short product as a sum of rows, one shifted copy of the weight byte for each set bit of the factor
+  function automatic logic [RowProductW-1:0] row_product(input part_t weight,
+                                                         input logic [RowCount-1:0] factor);
+    logic [RowProductW-1:0] sum;
+    sum = '0;
+    for (int row = 0; row < RowCount; row++) begin
+      sum = sum + (RowProductW'(weight & {PartW{factor[row]}}) << row);
+    end
+    return sum;
+  endfunction
+
+  // w_t S and w_t |d| for each weight byte, as a low and a high partial product summed in the next
+  // stage. S reaches 256 and |d| reaches 512 only as a lone top bit, so that bit selects a shifted copy
+  // of the weight in place of the rows of the high partial product.
+  always_ff @(posedge clk_i) begin
+    for (int axis = 0; axis < NumAxes; axis++) begin
+      for (int part = 0; part < NumParts; part++) begin
+        part_t weight_part;
+        weight_part = weight_q[WeightDepth-3][part*PartW+:PartW];
+        square_low_q[axis][part] <= SquareLowW'(row_product(
+            weight_part, RowCount'(square_q[axis][SquareSplit-1:0])
+        ));
+        square_high_q[axis][part] <= SquareHighW'(row_product(
+            weight_part, RowCount'(square_q[axis][SquareW-2:SquareSplit])
+        ));
+        if (square_q[axis][SquareW-1]) begin
+          square_high_q[axis][part] <= SquareHighW'(weight_part) << (SquareW - 1 - SquareSplit);
+        end
+        magnitude_low_q[axis][part] <= MagnitudeLowW'(row_product(
+            weight_part, RowCount'(magnitude_q[axis][MagnitudeSplit-1:0])
+        ));
+        magnitude_high_q[axis][part] <= MagnitudeHighW'(row_product(
+            weight_part, RowCount'(magnitude_q[axis][MagnitudeW-2:MagnitudeSplit])
+        ));
+        if (magnitude_q[axis][MagnitudeW-1]) begin
+          magnitude_high_q[axis][part] <=
+              MagnitudeHighW'(weight_part) << (MagnitudeW - 1 - MagnitudeSplit);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int axis = 0; axis < NumAxes; axis++) begin
+      for (int part = 0; part < NumParts; part++) begin
+        square_product_q[axis][part] <= square_product_t'(square_low_q[axis][part]) +
+            (square_product_t'(square_high_q[axis][part]) << SquareSplit);
+        magnitude_product_q[axis][part] <= magnitude_product_t'(magnitude_low_q[axis][part]) +
+            (magnitude_product_t'(magnitude_high_q[axis][part]) << MagnitudeSplit);
+      end
+    end
+  end
+
+  // The level s steps from k0 away from the estimate has w_t T = w_t S + 256 s^2 w_t + s w_t |d|, and
+  // the level s steps towards it the same with - s w_t |d|. Entry idx is 2 - idx steps away or idx - 2
+  // steps towards, so it holds level k0 - 2 + idx for d >= 0 and k0 + 2 - idx for d < 0, and the sign
+  // of d waits for the pick. The true values lie in [0, 2^20), so the sums wrap to them. The low byte
+  // carries the rounding bias of rnd(w T, 8).
+  always_comb begin
+    for (int axis = 0; axis < NumAxes; axis++) begin
+      for (int idx = 0; idx < NumLevels; idx++) begin
+        level_product_t [NumParts-1:0] product;
+        for (int part = 0; part < NumParts; part++) begin
+          product[part] = level_product_t'(square_product_q[axis][part]);
+          if (idx != int'(CenterLevel)) begin
+            int unsigned magnitude;
+            level_product_t slope;
+            level_product_t curve;
+            magnitude = idx > int'(CenterLevel) ? idx - CenterLevel : CenterLevel - idx;
+            slope = level_product_t'(magnitude_product_q[axis][part]) << (magnitude - 1);
+            curve = level_product_t'(weight_q[WeightDepth-1][part*PartW+:PartW]) <<
+                (GridShift + 2 * (magnitude - 1));
+            if (idx < int'(CenterLevel)) begin
+              product[part] = product[part] + curve + slope;
+            end else begin
+              product[part] = product[part] + curve - slope;
+            end
+          end
+        end
+        product[0] = product[0] + level_product_t'(1 << (RoundShift - 1));
+        upper_d[axis][idx] = product[2][UpperKeepW-1:0];
+        upper_over_d[axis][idx] = |product[2][LevelProductW-1:UpperKeepW];
+        middle_d[axis][idx] = product[1];
+        lower_d[axis][idx] = product[0][LevelProductW-1:RoundShift];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    upper_q      <= upper_d;
+    upper_over_q <= upper_over_d;
+    middle_q     <= middle_d;
+    lower_q      <= lower_d;
+  end
+
+  // Axis terms rnd(w T, 8), the I term with the parent metric added
+  always_comb begin
+    for (int axis = 0; axis < NumAxes; axis++) begin
+      for (int idx = 0; idx < NumLevels; idx++) begin
+        logic [TermSumW-1:0] sum;
+        sum = (TermSumW'(upper_q[axis][idx]) << PartW) + TermSumW'(middle_q[axis][idx]) +
+            TermSumW'(lower_q[axis][idx]);
+        if (axis == 0) begin
+          sum = sum + TermSumW'(metric_q[MetricDepth-1]);
+        end
+        term_d[axis][idx].saturated = upper_over_q[axis][idx] || (|sum[TermSumW-1:MET_W]);
+        term_d[axis][idx].value = sum[MET_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    term_q <= term_d;
+  end
+
+  // Pick the terms of the box levels; a position past the five levels is never a valid child
+  always_comb begin
+    for (int axis = 0; axis < NumAxes; axis++) begin
+      level_t offset;
+      offset = box_lo_i[axis] - level_q[BOX_DELAY-1][axis] + level_t'(CenterLevel);
+      for (int pos = 0; pos < SideLevels; pos++) begin
+        pick_d[axis][pos] = '0;
+        for (int level = pos; level < NumLevels; level++) begin
+          if (offset == level_t'(level - pos)) begin
+            pick_d[axis][pos] =
+                term_q[axis][negative_q[SignDepth-1][axis] ? NumLevels - 1 - level : level];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pick_q         <= pick_d;
+    box_lo_q       <= {box_lo_q[0], box_lo_i};
+    box_width_q    <= {box_width_q[0], box_width_i};
+    box_survivor_q <= {box_survivor_q[0], survivor_valid_q[BOX_DELAY-1]};
+  end
+
+  // Lower halves of each child's sum, with their carry
+  always_comb begin
+    for (int qo = 0; qo < SideLevels; qo++) begin
+      for (int io = 0; io < SideLevels; io++) begin
+        low_sum_d[SideLevels*qo+io] = (SplitW + 1)'(pick_q[0][io].value[SplitW-1:0]) +
+            (SplitW + 1)'(pick_q[1][qo].value[SplitW-1:0]);
+      end
+    end
+    for (int axis = 0; axis < NumAxes; axis++) begin
+      for (int pos = 0; pos < SideLevels; pos++) begin
+        high_d[axis][pos].saturated = pick_q[axis][pos].saturated;
+        high_d[axis][pos].value = pick_q[axis][pos].value[MET_W-1:SplitW];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    low_sum_q <= low_sum_d;
+    high_q    <= high_d;
   end
 
   // Grid value 2k - (M - 1) of level k
-  function automatic grid_t grid_value(input base_t level, input dh_mod_e modulation);
-    return (grid_t'(level) <<< 1) - grid_t'(axis_levels(modulation)) + grid_t'(1);
+  function automatic logic [SYM_W-1:0] grid_value(input count_t level, input dh_mod_e modulation);
+    return SYM_W'({level, 1'b0} - axis_levels(modulation) + count_t'(1));
   endfunction
 
-  // Saturated distance to each candidate level
-  function automatic diff_t level_diff(input logic signed [E_W-1:0] e, input grid_t value);
-    logic signed [E_W-HalfShift:0] coarse;
-    coarse = (E_W - HalfShift + 1)'(e >>> HalfShift) - (E_W - HalfShift + 1)'(value);
-    if (coarse > (E_W - HalfShift + 1)'(127)) begin
-      return {1'b0, {(DiffW - 1) {1'b1}}};
-    end else if (coarse < -(E_W - HalfShift + 1)'(128)) begin
-      return {1'b1, {(DiffW - 1) {1'b0}}};
-    end
-    return {coarse[DiffW-HalfShift-1:0], e[HalfShift-1:0]};
-  endfunction
-
-  always_comb begin
-    for (int idx = 0; idx < NumLevels; idx++) begin
-      diff_d[0][idx] = level_diff(
-        e_q[EstimateDepth-1].re,
-        grid_value(
-          base_t'(base_q[EstimateDepth-1][0]) + base_t'(idx), mod_q[EstimateDepth-1])
-      );
-      diff_d[1][idx] = level_diff(
-        e_q[EstimateDepth-1].im,
-        grid_value(
-          base_t'(base_q[EstimateDepth-1][1]) + base_t'(idx), mod_q[EstimateDepth-1])
-      );
-    end
-  end
-
-  // d^2 = high^2 2^16 + 2 high low 2^8 + low^2, with the signed high and unsigned low byte of d
+  // metric = min(MET_MAX, I term + Q term), zero for an invalid child
   always_comb begin
     for (int axis = 0; axis < NumAxes; axis++) begin
-      for (int idx = 0; idx < NumLevels; idx++) begin
-        high_half[axis][idx] = diff_q[axis][idx][DiffW-1:HalfW];
-        low_half[axis][idx]  = {1'b0, diff_q[axis][idx][HalfW-1:0]};
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    diff_q <= diff_d;
-    for (int axis = 0; axis < NumAxes; axis++) begin
-      for (int idx = 0; idx < NumLevels; idx++) begin
-        high_square_q[axis][idx] <= high_square_t'(high_half[axis][idx] * high_half[axis][idx]);
-        cross_q[axis][idx] <= cross_t'(high_half[axis][idx] * low_half[axis][idx]);
-        low_square_q[axis][idx]  <= low_square_t'(diff_q[axis][idx][HalfW-1:0] *
-                                                  diff_q[axis][idx][HalfW-1:0]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int axis = 0; axis < NumAxes; axis++) begin
-      for (int idx = 0; idx < NumLevels; idx++) begin
-        square_q[axis][idx] <= square_t'((SumW'(high_square_q[axis][idx]) <<< DiffW) +
-                                         (SumW'(cross_q[axis][idx]) <<< (HalfW + 1)) +
-                                         SumW'(low_square_q[axis][idx]));
-      end
-    end
-  end
-
-  // Pick the squares of the box levels and form rnd(dist, 10)
-  always_comb begin
-    square_t [NumAxes-1:0][SideLevels-1:0] picked;
-    for (int axis = 0; axis < NumAxes; axis++) begin
-      base_t offset;
-      offset = base_t'({1'b0, box_lo_i[axis]}) - base_t'(base_q[BOX_DELAY-1][axis]);
       for (int pos = 0; pos < SideLevels; pos++) begin
-        base_t index;
-        index = offset + base_t'(pos);
-        picked[axis][pos] = '0;
-        for (int idx = 0; idx < NumLevels; idx++) begin
-          if (index == base_t'(idx)) begin
-            picked[axis][pos] = square_q[axis][idx];
-          end
-        end
+        side_sym_d[axis][pos] =
+            grid_value(count_t'(box_lo_q[1][axis]) + count_t'(pos), mod_q[BOX_DELAY+1]);
       end
     end
 
     for (int qo = 0; qo < SideLevels; qo++) begin
       for (int io = 0; io < SideLevels; io++) begin
         int unsigned slot;
+        logic [MET_W-SplitW:0] high_sum;
         slot = SideLevels * qo + io;
-        scaled_d[slot] = scaled_t'((SumW'(picked[0][io]) + SumW'(picked[1][qo]) +
-                                    SumW'(1 << (DistShift - 1))) >> DistShift);
-        child_valid_d[slot] = survivor_valid_q[BOX_DELAY-1] &&
-            io < int'(box_width_i[0]) && qo < int'(box_width_i[1]);
-        sym_d[slot] = '0;
-        if (child_valid_d[slot]) begin
-          sym_d[slot].re =
-              SYM_W'(grid_value(base_t'({1'b0, box_lo_i[0]}) + base_t'(io), mod_q[BOX_DELAY-1]));
-          sym_d[slot].im =
-              SYM_W'(grid_value(base_t'({1'b0, box_lo_i[1]}) + base_t'(qo), mod_q[BOX_DELAY-1]));
+        high_sum = (MET_W - SplitW + 1)'(high_q[0][io].value) +
+            (MET_W - SplitW + 1)'(high_q[1][qo].value) +
+            (MET_W - SplitW + 1)'(low_sum_q[slot][SplitW]);
+        child_valid_d[slot] = box_survivor_q[1] &&
+            io < int'(box_width_q[1][0]) && qo < int'(box_width_q[1][1]);
+        if (!child_valid_d[slot]) begin
+          metric_d[slot] = '0;
+        end else if (high_q[0][io].saturated || high_q[1][qo].saturated ||
+                     high_sum[MET_W-SplitW]) begin
+          metric_d[slot] = MET_MAX;
+        end else begin
+          metric_d[slot] = {high_sum[MET_W-SplitW-1:0], low_sum_q[slot][SplitW-1:0]};
         end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    scaled_q       <= scaled_d;
-    child_valid_q1 <= child_valid_d;
-    sym_q1         <= sym_d;
+    metric_out_q  <= metric_d;
+    child_valid_q <= child_valid_d;
+    side_sym_q    <= side_sym_d;
   end
 
-  // Weight product, split on the scaled distance
-  always_ff @(posedge clk_i) begin
-    for (int slot = 0; slot < N_CHILD; slot++) begin
-      upper_part_q[slot] <= part_t'(weight_q[BOX_DELAY]) *
-          part_t'(scaled_q[slot][ScaledW-1:SplitW]);
-      lower_part_q[slot] <= part_t'(weight_q[BOX_DELAY]) * part_t'(scaled_q[slot][SplitW-1:0]);
-    end
-    child_valid_q2 <= child_valid_q1;
-    sym_q2         <= sym_q1;
-  end
-
-  // metric = min(MET_MAX, (parent 2^8 + product + 2^7) >> 8), saturating once the sum reaches 2^28
+  // Symbols of the box sides, zero for an invalid child
   always_comb begin
     for (int slot = 0; slot < N_CHILD; slot++) begin
-      logic [MetSumW-1:0] sum;
-      logic [MetSumW-MetShift-1:0] total;
-      logic overflow;
-      sum = (MetSumW'(metric_q[BOX_DELAY+1]) << MetShift) +
-          (MetSumW'(upper_part_q[slot][UpperKeepW-1:0]) << SplitW) +
-          MetSumW'(lower_part_q[slot][MetKeepW-1:0]) + MetSumW'(1 << (MetShift - 1));
-      total = (MetSumW - MetShift)'(sum >> MetShift);
-      overflow = (|upper_part_q[slot][PartW-1:UpperKeepW]) ||
-          (|lower_part_q[slot][PartW-1:MetKeepW]) || (|total[MetSumW-MetShift-1:MET_W]);
-      if (!child_valid_q2[slot]) begin
-        metric_d[slot] = '0;
-      end else if (overflow) begin
-        metric_d[slot] = MET_MAX;
-      end else begin
-        metric_d[slot] = total[MET_W-1:0];
+      sym_o[slot] = '0;
+      if (child_valid_q[slot]) begin
+        sym_o[slot].re = side_sym_q[0][slot%SideLevels];
+        sym_o[slot].im = side_sym_q[1][slot/SideLevels];
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    metric_q3      <= metric_d;
-    child_valid_q3 <= child_valid_q2;
-    sym_q3         <= sym_q2;
-  end
-
   assign valid_o       = valid_q[Latency-1];
-  assign child_valid_o = child_valid_q3;
-  assign metric_o      = metric_q3;
-  assign sym_o         = sym_q3;
+  assign child_valid_o = child_valid_q;
+  assign metric_o      = metric_out_q;
 
-  // The box arrives in step with the survivor and within the five candidate levels
+  // The box arrives in step with the survivor and within the five levels around k0
   `DH_ASSERT(BoxInStep_A, box_valid_i == valid_q[BOX_DELAY-1])
   for (genvar axis = 0; axis < NumAxes; axis++) begin : gen_check
     `DH_ASSERT(BoxInLevels_A,
                box_valid_i |->
-               base_t'({1'b0, box_lo_i[axis]}) >= base_t'(base_q[BOX_DELAY-1][axis]) &&
-               base_t'({1'b0, box_lo_i[axis]}) + base_t'(box_width_i[axis]) <=
-               base_t'(base_q[BOX_DELAY-1][axis]) + base_t'(NumLevels))
+               count_t'(box_lo_i[axis]) + count_t'(CenterLevel) >=
+               count_t'(level_q[BOX_DELAY-1][axis]) &&
+               count_t'(box_lo_i[axis]) + count_t'(box_width_i[axis]) <=
+               count_t'(level_q[BOX_DELAY-1][axis]) + count_t'(NumLevels - CenterLevel))
+    // The products take the top bit of S and |d| as a lone bit
+    `DH_ASSERT(SquareInRange_A,
+               valid_q[DistanceDepth] |-> square_q[axis] <= square_t'(1 << (SquareW - 1)))
+    `DH_ASSERT(MagnitudeInRange_A,
+               valid_q[DistanceDepth] |-> magnitude_q[axis] <= magnitude_t'(1 << (MagnitudeW - 1)))
   end
-  `DH_ASSERT(DelayLongEnough_A, BOX_DELAY >= 5)
+  `DH_ASSERT(DelayLongEnough_A, BOX_DELAY >= 6)
   `DH_ASSERT_KNOWN(ChildrenKnown_A, valid_o ? {child_valid_o, metric_o, sym_o} : '0)
 
 endmodule
