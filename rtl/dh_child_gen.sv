@@ -1,17 +1,18 @@
 // Child generation for one survivor per cycle: estimate, cluster selection and metrics
 //
-// A survivor enters every cycle. We register it with its layer parameters, form its estimate, and run
-// the cluster selector and the distance pipeline side by side, so the 16 children leave a fixed LATENCY
-// cycles later. Parameter fields travel with the survivor, so the caller may change param_i as soon as
-// the last survivor of a vector has entered. LATENCY is not a setting: the caller passes the value it
-// relies on, and elaboration stops if it differs from the pipeline depth.
+// A survivor enters every cycle. We form its estimate, whose first register is the input register,
+// carry its layer parameters alongside, and run the cluster selector and the distance pipeline side by
+// side, so the 16 children leave a fixed LATENCY cycles later. Parameter fields travel with the
+// survivor, so the caller may change param_i as soon as the last survivor of a vector has entered.
+// LATENCY is not a setting: the caller passes the value it relies on, and elaboration stops if it
+// differs from the pipeline depth.
 `include "dh_assert.svh"
 
 module dh_child_gen
   import dh_pkg::*;
 #(
     parameter int unsigned LAYER   = 0,
-    parameter int unsigned LATENCY = 12
+    parameter int unsigned LATENCY = 14
 ) (
     input  logic                         clk_i,
     // Only the assertions' disable condition samples the reset on the clock
@@ -31,28 +32,15 @@ module dh_child_gen
 
   localparam int unsigned LevelW = 4;
   localparam int unsigned WidthW = 3;
-  localparam int unsigned EstimateLatency = 2;
-  localparam int unsigned ClusterLatency = 6;
+  localparam int unsigned EstimateLatency = 4;
+  localparam int unsigned ClusterLatency = 7;
   localparam int unsigned PedLatency = ClusterLatency + 3;
-  localparam int unsigned PipeLatency = 1 + EstimateLatency + PedLatency;
-  localparam int unsigned RankDepth = EstimateLatency + PedLatency;
+  localparam int unsigned PipeLatency = EstimateLatency + PedLatency;
+  localparam int unsigned RankDepth = PipeLatency;
 
   if (LATENCY != PipeLatency) begin : gen_latency_mismatch
     $error("dh_child_gen: LATENCY must be %0d", PipeLatency);
   end
-
-  // Input register
-  logic in_valid_q;
-  logic [RANK_W-1:0] rank_q;
-  dh_surv_t surv_q;
-  dh_cplx_e_t ztg_q;
-  dh_rhog_t [N_ANT-2:0] rhog_q;
-  dh_mod_e mod_in_q;
-  logic [THR_W-1:0] tb_in_q;
-  logic [THR_W-1:0] t1_in_q;
-  logic [THR_W-1:0] t2_in_q;
-  logic [GAIN_W-1:0] gain_in_q;
-  logic [WT_W-1:0] weight_in_q;
 
   // Side fields in step with the estimate
   logic [EstimateLatency-1:0] side_valid_q;
@@ -76,28 +64,13 @@ module dh_child_gen
   logic [N_CHILD-1:0][MET_W-1:0] child_metric;
   dh_sym_t [N_CHILD-1:0] child_sym;
 
-  // Input register
+  // Side fields in step with the estimate
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_valid_q   <= 1'b0;
       side_valid_q <= '0;
     end else begin
-      in_valid_q   <= in_valid_i;
-      side_valid_q <= {side_valid_q[EstimateLatency-2:0], in_valid_q};
+      side_valid_q <= {side_valid_q[EstimateLatency-2:0], in_valid_i};
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    rank_q      <= in_rank_i;
-    surv_q      <= in_surv_i;
-    ztg_q       <= param_i.ztg;
-    rhog_q      <= param_i.rhog;
-    mod_in_q    <= param_i.modulation;
-    tb_in_q     <= param_i.tb;
-    t1_in_q     <= param_i.t1;
-    t2_in_q     <= param_i.t2;
-    gain_in_q   <= param_i.gain;
-    weight_in_q <= param_i.weight;
   end
 
   // Estimate
@@ -106,24 +79,24 @@ module dh_child_gen
   ) u_estimate (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(in_valid_q),
-      .ztg_i  (ztg_q),
-      .rhog_i (rhog_q),
-      .sym_i  (surv_q.sym),
+      .valid_i(in_valid_i),
+      .ztg_i  (param_i.ztg),
+      .rhog_i (param_i.rhog),
+      .sym_i  (in_surv_i.sym),
       .valid_o(estimate_valid),
       .e_o    (estimate)
   );
 
   always_ff @(posedge clk_i) begin
-    mod_q            <= {mod_q[EstimateLatency-2:0], mod_in_q};
-    tb_q             <= {tb_q[EstimateLatency-2:0], tb_in_q};
-    t1_q             <= {t1_q[EstimateLatency-2:0], t1_in_q};
-    t2_q             <= {t2_q[EstimateLatency-2:0], t2_in_q};
-    gain_q           <= {gain_q[EstimateLatency-2:0], gain_in_q};
-    weight_q         <= {weight_q[EstimateLatency-2:0], weight_in_q};
-    metric_q         <= {metric_q[EstimateLatency-2:0], surv_q.metric};
-    survivor_valid_q <= {survivor_valid_q[EstimateLatency-2:0], surv_q.valid};
-    rank_pipe_q      <= {rank_pipe_q[RankDepth-2:0], rank_q};
+    mod_q            <= {mod_q[EstimateLatency-2:0], param_i.modulation};
+    tb_q             <= {tb_q[EstimateLatency-2:0], param_i.tb};
+    t1_q             <= {t1_q[EstimateLatency-2:0], param_i.t1};
+    t2_q             <= {t2_q[EstimateLatency-2:0], param_i.t2};
+    gain_q           <= {gain_q[EstimateLatency-2:0], param_i.gain};
+    weight_q         <= {weight_q[EstimateLatency-2:0], param_i.weight};
+    metric_q         <= {metric_q[EstimateLatency-2:0], in_surv_i.metric};
+    survivor_valid_q <= {survivor_valid_q[EstimateLatency-2:0], in_surv_i.valid};
+    rank_pipe_q      <= {rank_pipe_q[RankDepth-2:0], in_rank_i};
   end
 
   // Cluster selection

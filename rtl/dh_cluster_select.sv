@@ -3,8 +3,9 @@
 // We slice the estimate on each axis, form the two overlapped 2-level windows around the decision and
 // drop the clusters whose edge ratio falls below the EDGE threshold (falling back to the best window per
 // axis when all four go). The box spanned by the kept clusters is then grown or shrunk by one level per
-// axis according to the layer gain. The ratio test is cross-multiplied, so it takes three stages of
-// products and one compare.
+// axis according to the layer gain. The ratio test is cross-multiplied with Booth rows and carry-save
+// sums, one multiply in two stages, so it takes four stages and one compare. The sized box of every
+// possible set of kept windows is ready beside the compare, and the last stage only selects one.
 `include "dh_assert.svh"
 
 module dh_cluster_select
@@ -31,7 +32,7 @@ module dh_cluster_select
 );
 
   // Pipeline stages from valid_i to valid_o
-  localparam int unsigned Latency = 6;
+  localparam int unsigned Latency = 7;
 
   // Axis index 0 is I and 1 is Q, window index 0 is the lower and 1 the upper window
   localparam int unsigned NumAxes = 2;
@@ -50,10 +51,20 @@ module dh_cluster_select
   // Cross-multiplied edge ratio
   localparam int unsigned ThrProdW = THR_W + MaxW;
   localparam int unsigned ThrKeepW = 26;
-  localparam int unsigned RatioProdW = ThrKeepW + MaxW;
+  localparam int unsigned ThrBlockW = ThrProdW / 3;
   localparam int unsigned MinProdW = 2 * MinW - 1;
   localparam int unsigned EdgeShift = 16;
-  localparam int unsigned FallbackProdW = MinW + MaxW;
+  localparam int unsigned RatioW = ThrKeepW + MaxW + 2;
+
+  // Booth digits of the unsigned multipliers, and rows of the widest carry-save sum
+  localparam int unsigned ThrDigits = (THR_W + 2) / 2;
+  localparam int unsigned MinDigits = (MinW + 2) / 2;
+  localparam int unsigned MaxDigits = (MaxW + 2) / 2;
+  localparam int unsigned SumRows = MaxDigits + 1;
+  localparam int unsigned PartRows = 4;
+
+  // Kept windows of an axis: lower, upper or both
+  localparam int unsigned NumKept = 3;
 
   typedef logic signed [EsW-1:0] es_t;
   typedef logic signed [CoarseW-1:0] coarse_t;
@@ -64,39 +75,70 @@ module dh_cluster_select
   typedef logic [WIDTH_W-1:0] width_t;
   typedef logic [MinW-1:0] min_t;
   typedef logic [MaxW-1:0] max_t;
+  typedef logic [ThrProdW-1:0] thr_t;
+  typedef logic [ThrBlockW:0] thr_block_t;
+  typedef logic [MinProdW-1:0] min_prod_t;
+  typedef logic [RatioW-1:0] ratio_t;
+
+  typedef struct packed {
+    logic negative;
+    logic times_one;
+    logic times_two;
+  } digit_t;
+
+  typedef struct packed {
+    level_t lo;
+    level_t hi;
+    logic   near_high;
+  } extent_t;
+
+  typedef struct packed {
+    level_t [NumAxes-1:0] lo;
+    width_t [NumAxes-1:0] width;
+  } box_t;
 
   logic [Latency-1:0] valid_q;
 
   // Stage 1: slice
   es_t [NumAxes-1:0] es_d, es_q;
-  level_t [NumAxes-1:0][NumWindows-1:0] start_d, start_q1, start_q2, start_q3, start_q4, start_q5;
+  level_t [NumAxes-1:0][NumWindows-1:0] start_d, start_q1, start_q2, start_q3, start_q4;
   logic grow_q1, grow_q2, grow_q3, grow_q4, grow_q5;
   logic shrink_q1, shrink_q2, shrink_q3, shrink_q4, shrink_q5;
   dh_mod_e mod_q1, mod_q2, mod_q3, mod_q4, mod_q5;
-  logic [THR_W-1:0] tb_q1, tb_q2;
+  logic [THR_W-1:0] tb_q1;
 
-  // Stage 2: window distances
+  // Stage 2: window distances, fallback choice
   min_t [NumAxes-1:0][NumWindows-1:0] min_d, min_q;
   max_t [NumAxes-1:0][NumWindows-1:0] max_d, max_q;
-  coarse_t [NumAxes-1:0] coarse_q2, coarse_q3, coarse_q4, coarse_q5;
+  logic [NumAxes-1:0] prefer_upper_d;
+  logic [NumAxes-1:0] prefer_upper_q2, prefer_upper_q3, prefer_upper_q4, prefer_upper_q5;
+  logic [NumAxes-1:0] prefer_upper_q6;
+  logic [THR_W+2:0] thr_padded;
+  digit_t [ThrDigits-1:0] thr_digit_q;
+  coarse_t [NumAxes-1:0] coarse_q2, coarse_q3, coarse_q4;
 
-  // Stage 3: first products
-  logic [NumWindows-1:0][ThrProdW-1:0] thr_i_q;
-  max_t [NumWindows-1:0] max_q_q;
-  logic [NumWindows-1:0][NumWindows-1:0][MinProdW-1:0] min_prod_q3, min_prod_q4;
-  logic [NumAxes-1:0][FallbackProdW-1:0] upper_prod_q, lower_prod_q;
+  // Stage 3: threshold by I maximum and minimum pairs, in carry-save form
+  thr_t [NumWindows-1:0][PartRows-1:0] thr_part_d, thr_part_q;
+  min_prod_t [NumWindows-1:0][NumWindows-1:0] min_sum_d, min_sum_q, min_carry_d, min_carry_q;
+  max_t [NumWindows-1:0] max_q_q3;
 
-  // Stage 4: full right-hand side
-  logic [NumWindows-1:0][NumWindows-1:0][RatioProdW-1:0] ratio_prod_q;
-  logic [NumWindows-1:0] thr_big_q;
-  logic [NumAxes-1:0] prefer_upper_q4, prefer_upper_q5;
+  // Stage 4: sums, Q maximum digits. The kept threshold has a copy for each Q window to halve its load.
+  logic [NumWindows-1:0][NumWindows-1:0][ThrKeepW-1:0] thr_keep_q;
+  logic [NumWindows-1:0] thr_big_q4, thr_big_q5;
+  min_prod_t [NumWindows-1:0][NumWindows-1:0] min_prod_q;
+  logic [NumWindows-1:0][MaxW+2:0] max_padded;
+  digit_t [NumWindows-1:0][MaxDigits-1:0] max_digit_q;
 
-  // Stage 5: removal
+  // Stage 5: right-hand side less the left, in carry-save form, box extent of every kept set
+  ratio_t [NumWindows-1:0][NumWindows-1:0] ratio_sum_d, ratio_sum_q, ratio_carry_d, ratio_carry_q;
+  extent_t [NumAxes-1:0][NumKept-1:0] extent_d, extent_q;
+
+  // Stage 6: removal, sized box of every kept set
   logic [NumWindows-1:0][NumWindows-1:0] removed_d, removed_q;
+  box_t [NumKept-1:0][NumKept-1:0] sized_d, sized_q;
 
-  // Stage 6: box and sizing
-  level_t [NumAxes-1:0] box_lo_d, box_lo_q;
-  width_t [NumAxes-1:0] box_width_d, box_width_q;
+  // Stage 7: box
+  box_t box_d, box_q;
 
   // Valid pipeline
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -106,6 +148,71 @@ module dh_cluster_select
       valid_q <= {valid_q[Latency-2:0], valid_i};
     end
   end
+
+  // Radix-4 Booth digit k of an unsigned multiplier, whose top digit is never negative
+  function automatic digit_t booth_digit(input logic [2:0] bits);
+    digit_t digit;
+    digit.negative  = bits[2];
+    digit.times_one = bits[1] ^ bits[0];
+    digit.times_two = (bits[2] && !bits[1] && !bits[0]) || (!bits[2] && bits[1] && bits[0]);
+    return digit;
+  endfunction
+
+  // Row of one digit; a negative row is inverted and its +1 goes into a free bit of the next row
+  function automatic ratio_t booth_row(input ratio_t multiplicand, input digit_t digit,
+                                       input int unsigned k);
+    ratio_t magnitude;
+    magnitude = '0;
+    if (digit.times_two) begin
+      magnitude = multiplicand << 1;
+    end else if (digit.times_one) begin
+      magnitude = multiplicand;
+    end
+    if (digit.negative) begin
+      magnitude = ~magnitude;
+    end
+    return magnitude << (2 * k);
+  endfunction
+
+  // Carry-save reduction of up to SumRows rows to two; rows past the used ones are zero
+  function automatic void reduce(input ratio_t [SumRows-1:0] rows, output ratio_t sum,
+                                 output ratio_t carry);
+    // Only the first two rows are left
+    /* verilator lint_off UNUSEDSIGNAL */
+    ratio_t [PartRows-1:0] part;
+    /* verilator lint_on UNUSEDSIGNAL */
+    part  = reduce_part(rows, 2);
+    sum   = part[0];
+    carry = part[1];
+  endfunction
+
+  // Carry-save reduction to at most the given number of rows
+  function automatic ratio_t [PartRows-1:0] reduce_part(input ratio_t [SumRows-1:0] rows,
+                                                        input int unsigned target);
+    ratio_t [SumRows-1:0] level;
+    ratio_t [SumRows-1:0] next;
+    int unsigned count;
+    int unsigned kept;
+    level = rows;
+    count = SumRows;
+    while (count > target) begin
+      next = '0;
+      kept = 0;
+      for (int i = 0; i + 3 <= int'(count); i += 3) begin
+        next[kept] = level[i] ^ level[i+1] ^ level[i+2];
+        next[kept+1] = ((level[i] & level[i+1]) | (level[i] & level[i+2]) |
+                        (level[i+1] & level[i+2])) << 1;
+        kept += 2;
+      end
+      for (int i = int'(count - count % 3); i < int'(count); i++) begin
+        next[kept] = level[i];
+        kept++;
+      end
+      level = next;
+      count = kept;
+    end
+    return level[PartRows-1:0];
+  endfunction
 
   // Slice and place the windows
   function automatic void slice(input logic signed [E_W-1:0] e, input dh_mod_e modulation,
@@ -166,6 +273,7 @@ module dh_cluster_select
   // Window edge distances, d1 + d2 is always four half spacings
   always_comb begin
     for (int axis = 0; axis < NumAxes; axis++) begin
+      prefer_upper_d[axis] = 1'b0;
       for (int w = 0; w < NumWindows; w++) begin
         span_t lo_edge;
         dist_t d1;
@@ -180,118 +288,231 @@ module dh_cluster_select
           min_d[axis][w] = (d2 < 0) ? '0 : min_t'(d2);
           max_d[axis][w] = max_t'(d1);
         end
+        // The fallback test mn_hi mx_lo > mn_lo mx_hi needs no product. Distinct windows are one
+        // level apart with d1 of the lower one in [512, 1024), where the test reduces to d1 > 768.
+        if (w == 0) begin
+          prefer_upper_d[axis] = (start_q1[axis][0] != start_q1[axis][1]) && (d1 > dist_t'(768));
+        end
       end
     end
   end
 
+  assign thr_padded = {2'b00, tb_q1, 1'b0};
+
   always_ff @(posedge clk_i) begin
-    min_q     <= min_d;
-    max_q     <= max_d;
+    min_q           <= min_d;
+    max_q           <= max_d;
+    prefer_upper_q2 <= prefer_upper_d;
+    for (int k = 0; k < ThrDigits; k++) begin
+      thr_digit_q[k] <= booth_digit(thr_padded[2*k+:3]);
+    end
     coarse_q2 <= {coarse_t'(es_q[1] >>> HalfShift), coarse_t'(es_q[0] >>> HalfShift)};
     start_q2  <= start_q1;
     grow_q2   <= grow_q1;
     shrink_q2 <= shrink_q1;
     mod_q2    <= mod_q1;
-    tb_q2     <= tb_q1;
   end
 
-  // First products: threshold by I maximum, minimum pairs, fallback ratios
-  always_ff @(posedge clk_i) begin
+  // Threshold by I maximum as four rows, the minimum pairs as two rows each
+  always_comb begin
+    ratio_t [SumRows-1:0] rows;
+    // Both products are narrower than the rows
+    /* verilator lint_off UNUSEDSIGNAL */
+    ratio_t [PartRows-1:0] part;
+    ratio_t sum;
+    ratio_t carry;
+    /* verilator lint_on UNUSEDSIGNAL */
+    digit_t digit;
+    logic [MinW+2:0] padded;
+
     for (int x = 0; x < NumWindows; x++) begin
-      thr_i_q[x] <= ThrProdW'(tb_q2) * ThrProdW'(max_q[0][x]);
-      max_q_q[x] <= max_q[1][x];
+      rows = '0;
+      for (int k = 0; k < ThrDigits; k++) begin
+        rows[k] = rows[k] | booth_row(ratio_t'(max_q[0][x]), thr_digit_q[k], k);
+        if (k + 1 < ThrDigits) begin
+          rows[k+1][2*k] = thr_digit_q[k].negative;
+        end
+      end
+      part = reduce_part(rows, PartRows);
+      for (int r = 0; r < PartRows; r++) begin
+        thr_part_d[x][r] = part[r][ThrProdW-1:0];
+      end
+
       for (int y = 0; y < NumWindows; y++) begin
-        min_prod_q3[x][y] <= MinProdW'(min_q[0][x]) * MinProdW'(min_q[1][y]);
+        rows   = '0;
+        padded = {2'b00, min_q[1][y], 1'b0};
+        for (int k = 0; k < MinDigits; k++) begin
+          digit   = booth_digit(padded[2*k+:3]);
+          rows[k] = rows[k] | booth_row(ratio_t'(min_q[0][x]), digit, k);
+          if (k + 1 < MinDigits) begin
+            rows[k+1][2*k] = digit.negative;
+          end
+        end
+        reduce(rows, sum, carry);
+        min_sum_d[x][y]   = sum[MinProdW-1:0];
+        min_carry_d[x][y] = carry[MinProdW-1:0];
       end
     end
-    for (int axis = 0; axis < NumAxes; axis++) begin
-      upper_prod_q[axis] <= FallbackProdW'(min_q[axis][1]) * FallbackProdW'(max_q[axis][0]);
-      lower_prod_q[axis] <= FallbackProdW'(min_q[axis][0]) * FallbackProdW'(max_q[axis][1]);
-    end
-    coarse_q3 <= coarse_q2;
-    start_q3  <= start_q2;
-    grow_q3   <= grow_q2;
-    shrink_q3 <= shrink_q2;
-    mod_q3    <= mod_q2;
+  end
+
+  always_ff @(posedge clk_i) begin
+    thr_part_q      <= thr_part_d;
+    min_sum_q       <= min_sum_d;
+    min_carry_q     <= min_carry_d;
+    max_q_q3        <= max_q[1];
+    prefer_upper_q3 <= prefer_upper_q2;
+    coarse_q3       <= coarse_q2;
+    start_q3        <= start_q2;
+    grow_q3         <= grow_q2;
+    shrink_q3       <= shrink_q2;
+    mod_q3          <= mod_q2;
+  end
+
+  for (genvar y = 0; y < NumWindows; y++) begin : gen_max_padded
+    assign max_padded[y] = {2'b00, max_q_q3[y], 1'b0};
   end
 
   // A threshold product of 2^26 or more removes the cluster whatever the Q side, because the left
-  // side never exceeds 2^34 while the Q maximum is at least 512. Only its low bits go on.
+  // side never exceeds 2^34 while the Q maximum is at least 512. Only its low bits go on. The
+  // product takes its last two carry-save levels and is added in three blocks, the upper two with
+  // and without a carry in.
   always_ff @(posedge clk_i) begin
     for (int x = 0; x < NumWindows; x++) begin
-      thr_big_q[x] <= |thr_i_q[x][ThrProdW-1:ThrKeepW];
+      thr_t sum_three;
+      thr_t carry_three;
+      thr_t sum;
+      thr_t carry;
+      thr_block_t low;
+      thr_block_t middle;
+      thr_block_t middle_plus;
+      thr_block_t top;
+      thr_block_t top_plus;
+      thr_t thr;
+      sum_three = thr_part_q[x][0] ^ thr_part_q[x][1] ^ thr_part_q[x][2];
+      carry_three = ((thr_part_q[x][0] & thr_part_q[x][1]) | (thr_part_q[x][0] & thr_part_q[x][2]) |
+                     (thr_part_q[x][1] & thr_part_q[x][2])) << 1;
+      sum = sum_three ^ carry_three ^ thr_part_q[x][3];
+      carry       = ((sum_three & carry_three) | (sum_three & thr_part_q[x][3]) |
+                     (carry_three & thr_part_q[x][3])) << 1;
+      low = thr_block_t'(sum[ThrBlockW-1:0]) + thr_block_t'(carry[ThrBlockW-1:0]);
+      middle      = thr_block_t'(sum[2*ThrBlockW-1:ThrBlockW]) +
+          thr_block_t'(carry[2*ThrBlockW-1:ThrBlockW]);
+      middle_plus = middle + 1'b1;
+      middle = low[ThrBlockW] ? middle_plus : middle;
+      top = thr_block_t'(sum[ThrProdW-1:2*ThrBlockW]) + thr_block_t'(carry[ThrProdW-1:2*ThrBlockW]);
+      top_plus = top + 1'b1;
+      top = middle[ThrBlockW] ? top_plus : top;
+      thr = {top[ThrBlockW-1:0], middle[ThrBlockW-1:0], low[ThrBlockW-1:0]};
+      thr_big_q4[x] <= |thr[ThrProdW-1:ThrKeepW];
       for (int y = 0; y < NumWindows; y++) begin
-        ratio_prod_q[x][y] <= RatioProdW'(thr_i_q[x][ThrKeepW-1:0]) * RatioProdW'(max_q_q[y]);
+        thr_keep_q[x][y] <= thr[ThrKeepW-1:0];
+      end
+      for (int y = 0; y < NumWindows; y++) begin
+        min_prod_q[x][y] <= min_sum_q[x][y] + min_carry_q[x][y];
       end
     end
-    for (int axis = 0; axis < NumAxes; axis++) begin
-      prefer_upper_q4[axis] <= upper_prod_q[axis] > lower_prod_q[axis];
+    for (int y = 0; y < NumWindows; y++) begin
+      for (int k = 0; k < MaxDigits; k++) begin
+        max_digit_q[y][k] <= booth_digit(max_padded[y][2*k+:3]);
+      end
     end
-    min_prod_q4 <= min_prod_q3;
-    coarse_q4   <= coarse_q3;
-    start_q4    <= start_q3;
-    grow_q4     <= grow_q3;
-    shrink_q4   <= shrink_q3;
-    mod_q4      <= mod_q3;
+    prefer_upper_q4 <= prefer_upper_q3;
+    coarse_q4       <= coarse_q3;
+    start_q4        <= start_q3;
+    grow_q4         <= grow_q3;
+    shrink_q4       <= shrink_q3;
+    mod_q4          <= mod_q3;
+  end
+
+  // thr mx_Q - mn_I mn_Q 2^16 - 1 as two rows, so that a removed cluster gives a sum of zero or more
+  always_comb begin
+    ratio_t [SumRows-1:0] rows;
+    ratio_t sum;
+    ratio_t carry;
+    for (int x = 0; x < NumWindows; x++) begin
+      for (int y = 0; y < NumWindows; y++) begin
+        rows = '0;
+        for (int k = 0; k < MaxDigits; k++) begin
+          rows[k] = rows[k] | booth_row(ratio_t'(thr_keep_q[x][y]), max_digit_q[y][k], k);
+          if (k + 1 < MaxDigits) begin
+            rows[k+1][2*k] = max_digit_q[y][k].negative;
+          end
+        end
+        rows[MaxDigits] = ~(ratio_t'(min_prod_q[x][y]) << EdgeShift);
+        reduce(rows, sum, carry);
+        ratio_sum_d[x][y]   = sum;
+        ratio_carry_d[x][y] = carry;
+      end
+    end
+  end
+
+  // Box of the kept windows on one axis
+  function automatic extent_t axis_extent(input logic [NumWindows-1:0] kept_window,
+                                          input level_t [NumWindows-1:0] start,
+                                          input coarse_t coarse, input count_t levels);
+    extent_t extent;
+    extent.lo = kept_window[0] ? start[0] : start[1];
+    extent.hi = (kept_window[1] ? start[1] : start[0]) + level_t'(1);
+    // At or above the box centre: es >= (lo + hi - (M - 1)) 256
+    extent.near_high = coarse >=
+        coarse_t'(span_t'(extent.lo) + span_t'(extent.hi) - span_t'(levels) + span_t'(1));
+    return extent;
+  endfunction
+
+  // Kept set index 0 is the lower window, 1 the upper and 2 both
+  always_comb begin
+    for (int axis = 0; axis < NumAxes; axis++) begin
+      for (int k = 0; k < NumKept; k++) begin
+        extent_d[axis][k] =
+            axis_extent(NumWindows'(k + 1), start_q4[axis], coarse_q4[axis], axis_levels(mod_q4));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ratio_sum_q     <= ratio_sum_d;
+    ratio_carry_q   <= ratio_carry_d;
+    thr_big_q5      <= thr_big_q4;
+    prefer_upper_q5 <= prefer_upper_q4;
+    extent_q        <= extent_d;
+    grow_q5         <= grow_q4;
+    shrink_q5       <= shrink_q4;
+    mod_q5          <= mod_q4;
   end
 
   // Edge-ratio removal
   always_comb begin
     for (int x = 0; x < NumWindows; x++) begin
       for (int y = 0; y < NumWindows; y++) begin
-        removed_d[x][y] = thr_big_q[x] ||
-            (RatioProdW'({min_prod_q4[x][y], EdgeShift'(0)}) < ratio_prod_q[x][y]);
+        ratio_t difference;
+        difference = ratio_sum_q[x][y] + ratio_carry_q[x][y];
+        removed_d[x][y] = thr_big_q5[x] || !difference[RatioW-1];
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    removed_q       <= removed_d;
-    prefer_upper_q5 <= prefer_upper_q4;
-    coarse_q5       <= coarse_q4;
-    start_q5        <= start_q4;
-    grow_q5         <= grow_q4;
-    shrink_q5       <= shrink_q4;
-    mod_q5          <= mod_q4;
-  end
-
-  // Box of the kept clusters, then dynamic sizing
-  always_comb begin
-    logic [NumAxes-1:0][NumWindows-1:0] kept_window;
+  // Dynamic sizing of one box
+  function automatic box_t size_box(input extent_t [NumAxes-1:0] extent, input dh_mod_e modulation,
+                                    input logic grow, input logic shrink);
     level_t [NumAxes-1:0] lo;
     level_t [NumAxes-1:0] hi;
-    logic [NumAxes-1:0] near_high;
     count_t levels;
     width_t width_i;
     width_t width_q;
+    box_t box;
 
-    levels = axis_levels(mod_q5);
-
-    if (&removed_q) begin
-      for (int axis = 0; axis < NumAxes; axis++) begin
-        kept_window[axis] = prefer_upper_q5[axis] ? 2'b10 : 2'b01;
-      end
-    end else begin
-      kept_window[0][0] = !removed_q[0][0] || !removed_q[0][1];
-      kept_window[0][1] = !removed_q[1][0] || !removed_q[1][1];
-      kept_window[1][0] = !removed_q[0][0] || !removed_q[1][0];
-      kept_window[1][1] = !removed_q[0][1] || !removed_q[1][1];
-    end
-
+    levels = axis_levels(modulation);
     for (int axis = 0; axis < NumAxes; axis++) begin
-      lo[axis] = kept_window[axis][0] ? start_q5[axis][0] : start_q5[axis][1];
-      hi[axis] = (kept_window[axis][1] ? start_q5[axis][1] : start_q5[axis][0]) + level_t'(1);
-      // At or above the box centre: es >= (lo + hi - (M - 1)) 256
-      near_high[axis] = coarse_q5[axis] >=
-          coarse_t'(span_t'(lo[axis]) + span_t'(hi[axis]) - span_t'(levels) + span_t'(1));
+      lo[axis] = extent[axis].lo;
+      hi[axis] = extent[axis].hi;
     end
 
     width_i = width_t'(hi[0] - lo[0]) + width_t'(1);
     width_q = width_t'(hi[1] - lo[1]) + width_t'(1);
 
-    if (grow_q5) begin
+    if (grow) begin
       if (count_t'(width_i) < levels && (int'(width_i) + 1) * int'(width_q) <= int'(N_CAND)) begin
-        if ((near_high[0] && count_t'(hi[0]) < levels - count_t'(1)) || lo[0] == '0) begin
+        if ((extent[0].near_high && count_t'(hi[0]) < levels - count_t'(1)) || lo[0] == '0) begin
           hi[0] = hi[0] + level_t'(1);
         end else begin
           lo[0] = lo[0] - level_t'(1);
@@ -299,16 +520,16 @@ module dh_cluster_select
         width_i = width_i + width_t'(1);
       end
       if (count_t'(width_q) < levels && int'(width_i) * (int'(width_q) + 1) <= int'(N_CAND)) begin
-        if ((near_high[1] && count_t'(hi[1]) < levels - count_t'(1)) || lo[1] == '0) begin
+        if ((extent[1].near_high && count_t'(hi[1]) < levels - count_t'(1)) || lo[1] == '0) begin
           hi[1] = hi[1] + level_t'(1);
         end else begin
           lo[1] = lo[1] - level_t'(1);
         end
         width_q = width_q + width_t'(1);
       end
-    end else if (shrink_q5) begin
+    end else if (shrink) begin
       if (width_i > width_t'(2)) begin
-        if (near_high[0]) begin
+        if (extent[0].near_high) begin
           lo[0] = lo[0] + level_t'(1);
         end else begin
           hi[0] = hi[0] - level_t'(1);
@@ -316,7 +537,7 @@ module dh_cluster_select
         width_i = width_i - width_t'(1);
       end
       if (width_q > width_t'(2)) begin
-        if (near_high[1]) begin
+        if (extent[1].near_high) begin
           lo[1] = lo[1] + level_t'(1);
         end else begin
           hi[1] = hi[1] - level_t'(1);
@@ -325,18 +546,57 @@ module dh_cluster_select
       end
     end
 
-    box_lo_d    = lo;
-    box_width_d = {width_q, width_i};
+    box.lo    = lo;
+    box.width = {width_q, width_i};
+    return box;
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < NumKept; i++) begin
+      for (int q = 0; q < NumKept; q++) begin
+        sized_d[i][q] = size_box({extent_q[1][q], extent_q[0][i]}, mod_q5, grow_q5, shrink_q5);
+      end
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    box_lo_q    <= box_lo_d;
-    box_width_q <= box_width_d;
+    removed_q       <= removed_d;
+    sized_q         <= sized_d;
+    prefer_upper_q6 <= prefer_upper_q5;
+  end
+
+  // Windows kept on each axis pick the sized box
+  always_comb begin
+    logic [NumAxes-1:0][NumWindows-1:0] kept_window;
+
+    if (&removed_q) begin
+      for (int axis = 0; axis < NumAxes; axis++) begin
+        kept_window[axis] = prefer_upper_q6[axis] ? 2'b10 : 2'b01;
+      end
+    end else begin
+      kept_window[0][0] = !removed_q[0][0] || !removed_q[0][1];
+      kept_window[0][1] = !removed_q[1][0] || !removed_q[1][1];
+      kept_window[1][0] = !removed_q[0][0] || !removed_q[1][0];
+      kept_window[1][1] = !removed_q[0][1] || !removed_q[1][1];
+    end
+
+    box_d = '0;
+    for (int i = 0; i < NumKept; i++) begin
+      for (int q = 0; q < NumKept; q++) begin
+        if (kept_window[0] == NumWindows'(i + 1) && kept_window[1] == NumWindows'(q + 1)) begin
+          box_d = sized_q[i][q];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    box_q <= box_d;
   end
 
   assign valid_o     = valid_q[Latency-1];
-  assign box_lo_o    = box_lo_q;
-  assign box_width_o = box_width_q;
+  assign box_lo_o    = box_q.lo;
+  assign box_width_o = box_q.width;
 
   // Distances stay in their ranges
   for (genvar axis = 0; axis < NumAxes; axis++) begin : gen_check
@@ -344,17 +604,29 @@ module dh_cluster_select
       `DH_ASSERT(MinAtMostHalf_A, valid_q[1] |-> min_q[axis][w] <= min_t'(512))
       `DH_ASSERT(MaxAtLeastHalf_A, valid_q[1] |-> max_q[axis][w] >= max_t'(512))
     end
-    `DH_ASSERT(BoxInside_A,
-               valid_q[Latency-2] |->
-               count_t'(box_lo_d[axis]) + count_t'(box_width_d[axis]) <= axis_levels(
-                   mod_q5
-               ))
-    `DH_ASSERT(
-        BoxWidth_A,
-        valid_q[Latency-2] |-> box_width_d[axis] >= width_t'(2) && box_width_d[axis] <= width_t'(4))
+    for (genvar i = 0; i < NumKept; i++) begin : gen_kept_i
+      for (genvar q = 0; q < NumKept; q++) begin : gen_kept_q
+        `DH_ASSERT(BoxInside_A,
+                   valid_q[Latency-3] |->
+                   count_t'(sized_d[i][q].lo[axis]) + count_t'(sized_d[i][q].width[axis]) <=
+                   axis_levels(
+                       mod_q5
+                   ))
+        `DH_ASSERT(BoxWidth_A,
+                   valid_q[Latency-3] |->
+                   sized_d[i][q].width[axis] >= width_t'(2) &&
+                   sized_d[i][q].width[axis] <= width_t'(4))
+      end
+    end
   end
-  `DH_ASSERT(BoxSize_A,
-             valid_q[Latency-2] |-> 32'(box_width_d[0]) * 32'(box_width_d[1]) <= 32'(N_CAND))
+  for (genvar i = 0; i < NumKept; i++) begin : gen_size_i
+    for (genvar q = 0; q < NumKept; q++) begin : gen_size_q
+      `DH_ASSERT(BoxSize_A,
+                 valid_q[Latency-3] |->
+                 32'(sized_d[i][q].width[0]) * 32'(sized_d[i][q].width[1]) <= 32'(N_CAND))
+    end
+  end
+  `DH_ASSERT(OneKeptSet_A, valid_q[Latency-2] |-> box_d != '0)
   `DH_ASSERT_KNOWN(BoxKnown_A, valid_o ? {box_lo_o, box_width_o} : '0)
 
 endmodule

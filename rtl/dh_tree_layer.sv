@@ -36,7 +36,7 @@ module dh_tree_layer
   localparam int unsigned Lanes = Root ? 1 : 2;
   localparam int unsigned Survivors = Root ? 1 : K_MAX;
   localparam int unsigned IssueCycles = (Survivors + Lanes - 1) / Lanes;
-  localparam int unsigned ChildLatency = 12;
+  localparam int unsigned ChildLatency = 14;
   localparam int unsigned SorterLatency = Root ? 4 : 7;
   // Parameter read, issue, children, key register, sorter and gather register
   localparam int unsigned LATENCY = 2 + (IssueCycles - 1) + ChildLatency + 1 + SorterLatency + 1;

@@ -42,7 +42,7 @@ module tb_child_gen;
     // All four clusters removed, which the fallback test must reach
     initial fallbacks_by_layer[layer] = 0;
     always @(posedge clk) begin
-      if (rst_n && u_dut.u_cluster.valid_q[4] && &u_dut.u_cluster.removed_q) begin
+      if (rst_n && u_dut.u_cluster.valid_q[5] && &u_dut.u_cluster.removed_q) begin
         fallbacks_by_layer[layer] <= fallbacks_by_layer[layer] + 1;
       end
     end

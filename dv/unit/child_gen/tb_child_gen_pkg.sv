@@ -3,7 +3,7 @@ package tb_child_gen_pkg;
   import dh_pkg::*;
   import dh_dpi_pkg::*;
 
-  localparam int unsigned Latency = 12;
+  localparam int unsigned Latency = 14;
   localparam int unsigned MaxReports = 20;
   localparam int unsigned SideLevels = 4;
   localparam int DefaultT1 = 3277;
