@@ -88,8 +88,13 @@ module dh_cluster_select
 
   typedef struct packed {
     level_t lo;
-    level_t hi;
+    level_t lo_down;
+    level_t lo_up;
+    width_t width;
     logic   near_high;
+    logic   grow_high;
+    logic   room;
+    logic   wide;
   } extent_t;
 
   typedef struct packed {
@@ -119,7 +124,7 @@ module dh_cluster_select
 
   // Stage 3: threshold by I maximum and minimum pairs, in carry-save form
   thr_t [NumWindows-1:0][PartRows-1:0] thr_part_d, thr_part_q;
-  min_prod_t [NumWindows-1:0][NumWindows-1:0] min_sum_d, min_sum_q, min_carry_d, min_carry_q;
+  min_prod_t [NumWindows-1:0][NumWindows-1:0][PartRows-1:0] min_part_d, min_part_q;
   max_t [NumWindows-1:0] max_q_q3;
 
   // Stage 4: sums, Q maximum digits. The kept threshold has a copy for each Q window to halve its load.
@@ -313,14 +318,12 @@ module dh_cluster_select
     mod_q2    <= mod_q1;
   end
 
-  // Threshold by I maximum as four rows, the minimum pairs as two rows each
+  // Threshold by I maximum and the minimum pairs, as four rows each
   always_comb begin
     ratio_t [SumRows-1:0] rows;
     // Both products are narrower than the rows
     /* verilator lint_off UNUSEDSIGNAL */
     ratio_t [PartRows-1:0] part;
-    ratio_t sum;
-    ratio_t carry;
     /* verilator lint_on UNUSEDSIGNAL */
     digit_t digit;
     logic [MinW+2:0] padded;
@@ -348,17 +351,17 @@ module dh_cluster_select
             rows[k+1][2*k] = digit.negative;
           end
         end
-        reduce(rows, sum, carry);
-        min_sum_d[x][y]   = sum[MinProdW-1:0];
-        min_carry_d[x][y] = carry[MinProdW-1:0];
+        part = reduce_part(rows, PartRows);
+        for (int r = 0; r < PartRows; r++) begin
+          min_part_d[x][y][r] = part[r][MinProdW-1:0];
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     thr_part_q      <= thr_part_d;
-    min_sum_q       <= min_sum_d;
-    min_carry_q     <= min_carry_d;
+    min_part_q      <= min_part_d;
     max_q_q3        <= max_q[1];
     prefer_upper_q3 <= prefer_upper_q2;
     coarse_q3       <= coarse_q2;
@@ -372,43 +375,57 @@ module dh_cluster_select
     assign max_padded[y] = {2'b00, max_q_q3[y], 1'b0};
   end
 
+  // Last two carry-save levels of four rows, then three blocks added, the upper two with and without
+  // a carry in
+  function automatic thr_t add_rows(input thr_t [PartRows-1:0] rows);
+    thr_t sum_three;
+    thr_t carry_three;
+    thr_t sum;
+    thr_t carry;
+    thr_block_t low;
+    thr_block_t middle;
+    thr_block_t middle_plus;
+    thr_block_t top;
+    thr_block_t top_plus;
+    sum_three = rows[0] ^ rows[1] ^ rows[2];
+    carry_three = ((rows[0] & rows[1]) | (rows[0] & rows[2]) | (rows[1] & rows[2])) << 1;
+    sum = sum_three ^ carry_three ^ rows[3];
+    carry = ((sum_three & carry_three) | (sum_three & rows[3]) | (carry_three & rows[3])) << 1;
+    low = thr_block_t'(sum[ThrBlockW-1:0]) + thr_block_t'(carry[ThrBlockW-1:0]);
+    middle = thr_block_t'(sum[2*ThrBlockW-1:ThrBlockW]) +
+        thr_block_t'(carry[2*ThrBlockW-1:ThrBlockW]);
+    middle_plus = middle + 1'b1;
+    middle = low[ThrBlockW] ? middle_plus : middle;
+    top = thr_block_t'(sum[ThrProdW-1:2*ThrBlockW]) + thr_block_t'(carry[ThrProdW-1:2*ThrBlockW]);
+    top_plus = top + 1'b1;
+    top = middle[ThrBlockW] ? top_plus : top;
+    return {top[ThrBlockW-1:0], middle[ThrBlockW-1:0], low[ThrBlockW-1:0]};
+  endfunction
+
   // A threshold product of 2^26 or more removes the cluster whatever the Q side, because the left
-  // side never exceeds 2^34 while the Q maximum is at least 512. Only its low bits go on. The
-  // product takes its last two carry-save levels and is added in three blocks, the upper two with
-  // and without a carry in.
+  // side never exceeds 2^34 while the Q maximum is at least 512. Only its low bits go on.
   always_ff @(posedge clk_i) begin
     for (int x = 0; x < NumWindows; x++) begin
-      thr_t sum_three;
-      thr_t carry_three;
-      thr_t sum;
-      thr_t carry;
-      thr_block_t low;
-      thr_block_t middle;
-      thr_block_t middle_plus;
-      thr_block_t top;
-      thr_block_t top_plus;
       thr_t thr;
-      sum_three = thr_part_q[x][0] ^ thr_part_q[x][1] ^ thr_part_q[x][2];
-      carry_three = ((thr_part_q[x][0] & thr_part_q[x][1]) | (thr_part_q[x][0] & thr_part_q[x][2]) |
-                     (thr_part_q[x][1] & thr_part_q[x][2])) << 1;
-      sum = sum_three ^ carry_three ^ thr_part_q[x][3];
-      carry       = ((sum_three & carry_three) | (sum_three & thr_part_q[x][3]) |
-                     (carry_three & thr_part_q[x][3])) << 1;
-      low = thr_block_t'(sum[ThrBlockW-1:0]) + thr_block_t'(carry[ThrBlockW-1:0]);
-      middle      = thr_block_t'(sum[2*ThrBlockW-1:ThrBlockW]) +
-          thr_block_t'(carry[2*ThrBlockW-1:ThrBlockW]);
-      middle_plus = middle + 1'b1;
-      middle = low[ThrBlockW] ? middle_plus : middle;
-      top = thr_block_t'(sum[ThrProdW-1:2*ThrBlockW]) + thr_block_t'(carry[ThrProdW-1:2*ThrBlockW]);
-      top_plus = top + 1'b1;
-      top = middle[ThrBlockW] ? top_plus : top;
-      thr = {top[ThrBlockW-1:0], middle[ThrBlockW-1:0], low[ThrBlockW-1:0]};
+      thr = add_rows(thr_part_q[x]);
       thr_big_q4[x] <= |thr[ThrProdW-1:ThrKeepW];
       for (int y = 0; y < NumWindows; y++) begin
         thr_keep_q[x][y] <= thr[ThrKeepW-1:0];
       end
       for (int y = 0; y < NumWindows; y++) begin
-        min_prod_q[x][y] <= min_sum_q[x][y] + min_carry_q[x][y];
+        // The minimum product is narrower than the adder
+        /* verilator lint_off UNUSEDSIGNAL */
+        thr_t rows_sum;
+        /* verilator lint_on UNUSEDSIGNAL */
+        rows_sum = add_rows(
+          {
+            thr_t'(min_part_q[x][y][3]),
+            thr_t'(min_part_q[x][y][2]),
+            thr_t'(min_part_q[x][y][1]),
+            thr_t'(min_part_q[x][y][0])
+          }
+        );
+        min_prod_q[x][y] <= rows_sum[MinProdW-1:0];
       end
     end
     for (int y = 0; y < NumWindows; y++) begin
@@ -451,11 +468,18 @@ module dh_cluster_select
                                           input level_t [NumWindows-1:0] start,
                                           input coarse_t coarse, input count_t levels);
     extent_t extent;
+    level_t  hi;
     extent.lo = kept_window[0] ? start[0] : start[1];
-    extent.hi = (kept_window[1] ? start[1] : start[0]) + level_t'(1);
+    hi = (kept_window[1] ? start[1] : start[0]) + level_t'(1);
+    extent.lo_down = extent.lo - level_t'(1);
+    extent.lo_up = extent.lo + level_t'(1);
+    extent.width = width_t'(hi - extent.lo) + width_t'(1);
     // At or above the box centre: es >= (lo + hi - (M - 1)) 256
     extent.near_high = coarse >=
-        coarse_t'(span_t'(extent.lo) + span_t'(extent.hi) - span_t'(levels) + span_t'(1));
+        coarse_t'(span_t'(extent.lo) + span_t'(hi) - span_t'(levels) + span_t'(1));
+    extent.grow_high = (extent.near_high && count_t'(hi) < levels - count_t'(1)) || extent.lo == '0;
+    extent.room = count_t'(extent.width) < levels;
+    extent.wide = extent.width > width_t'(2);
     return extent;
   endfunction
 
@@ -491,62 +515,54 @@ module dh_cluster_select
     end
   end
 
-  // Dynamic sizing of one box
-  function automatic box_t size_box(input extent_t [NumAxes-1:0] extent, input dh_mod_e modulation,
-                                    input logic grow, input logic shrink);
-    level_t [NumAxes-1:0] lo;
-    level_t [NumAxes-1:0] hi;
-    count_t levels;
+  // Whether a box of the given widths stays within the cap
+  function automatic logic fits(input width_t width_i, input width_t width_q);
+    return (2 * WIDTH_W)'(width_i) * (2 * WIDTH_W)'(width_q) <= (2 * WIDTH_W)'(N_CAND);
+  endfunction
+
+  // Dynamic sizing of one box, from the extents prepared a stage earlier
+  function automatic box_t size_box(input extent_t [NumAxes-1:0] extent, input logic grow,
+                                    input logic shrink);
+    logic   grow_i;
+    logic   grow_q;
     width_t width_i;
     width_t width_q;
-    box_t box;
+    box_t   box;
 
-    levels = axis_levels(modulation);
-    for (int axis = 0; axis < NumAxes; axis++) begin
-      lo[axis] = extent[axis].lo;
-      hi[axis] = extent[axis].hi;
-    end
-
-    width_i = width_t'(hi[0] - lo[0]) + width_t'(1);
-    width_q = width_t'(hi[1] - lo[1]) + width_t'(1);
+    box.lo  = {extent[1].lo, extent[0].lo};
+    width_i = extent[0].width;
+    width_q = extent[1].width;
 
     if (grow) begin
-      if (count_t'(width_i) < levels && (int'(width_i) + 1) * int'(width_q) <= int'(N_CAND)) begin
-        if ((extent[0].near_high && count_t'(hi[0]) < levels - count_t'(1)) || lo[0] == '0) begin
-          hi[0] = hi[0] + level_t'(1);
-        end else begin
-          lo[0] = lo[0] - level_t'(1);
+      grow_i = extent[0].room && fits(width_i + width_t'(1), width_q);
+      if (grow_i) begin
+        if (!extent[0].grow_high) begin
+          box.lo[0] = extent[0].lo_down;
         end
         width_i = width_i + width_t'(1);
       end
-      if (count_t'(width_q) < levels && int'(width_i) * (int'(width_q) + 1) <= int'(N_CAND)) begin
-        if ((extent[1].near_high && count_t'(hi[1]) < levels - count_t'(1)) || lo[1] == '0) begin
-          hi[1] = hi[1] + level_t'(1);
-        end else begin
-          lo[1] = lo[1] - level_t'(1);
+      grow_q = extent[1].room && fits(width_i, width_q + width_t'(1));
+      if (grow_q) begin
+        if (!extent[1].grow_high) begin
+          box.lo[1] = extent[1].lo_down;
         end
         width_q = width_q + width_t'(1);
       end
     end else if (shrink) begin
-      if (width_i > width_t'(2)) begin
+      if (extent[0].wide) begin
         if (extent[0].near_high) begin
-          lo[0] = lo[0] + level_t'(1);
-        end else begin
-          hi[0] = hi[0] - level_t'(1);
+          box.lo[0] = extent[0].lo_up;
         end
         width_i = width_i - width_t'(1);
       end
-      if (width_q > width_t'(2)) begin
+      if (extent[1].wide) begin
         if (extent[1].near_high) begin
-          lo[1] = lo[1] + level_t'(1);
-        end else begin
-          hi[1] = hi[1] - level_t'(1);
+          box.lo[1] = extent[1].lo_up;
         end
         width_q = width_q - width_t'(1);
       end
     end
 
-    box.lo    = lo;
     box.width = {width_q, width_i};
     return box;
   endfunction
@@ -554,7 +570,7 @@ module dh_cluster_select
   always_comb begin
     for (int i = 0; i < NumKept; i++) begin
       for (int q = 0; q < NumKept; q++) begin
-        sized_d[i][q] = size_box({extent_q[1][q], extent_q[0][i]}, mod_q5, grow_q5, shrink_q5);
+        sized_d[i][q] = size_box({extent_q[1][q], extent_q[0][i]}, grow_q5, shrink_q5);
       end
     end
   end
