@@ -96,15 +96,8 @@ module dh_ram_1r1w #(
     assign rdata_o = rdata_q;
   end
 
-`ifndef SYNTHESIS
-  // The wrapper has no reset, so its checks start after the first edge, which is the one that clears a
-  // random start state of the requester in a two-state simulation
-  logic checks_on_q;
-
-  initial checks_on_q = 1'b0;
-
-  always @(posedge clk_i) checks_on_q <= 1'b1;
-`endif
+  // Checks, from the first edge on
+  `DH_CHECKS_START(checks_on_q)
 
   `DH_ASSERT(WriteKnown, we_i |-> !$isunknown(waddr_i), clk_i, checks_on_q)
   `DH_ASSERT(ReadKnown, re_i |-> !$isunknown(raddr_i), clk_i, checks_on_q)
