@@ -1,10 +1,10 @@
 // Channel store: two banks of tone records in single-port SRAM, with the set commit protocol
 //
 // Each bank has its own RAM. Vectors read the bank they were tagged with and records are written
-// to the loading bank, so a read and a write never meet in one RAM. A written bit per tone and bank
-// (resettable flops, cleared when a set starts loading) guards every lookup, so an error vector
-// gets an all-zero record and never sees unwritten SRAM. A set commits in the cycle after its last
-// record write, or once the preprocessor is empty after the set ended.
+// to the loading bank. A written bit per tone and bank (resettable flops, cleared when a set starts
+// loading) is looked up beside the RAM read and applied to the response, so an error vector gets an
+// all-zero record and never sees unwritten SRAM. A set commits in the cycle after its last record
+// write, or once the preprocessor is empty after the set ended.
 `include "dh_assert.svh"
 
 module dh_chan_store
@@ -107,17 +107,40 @@ module dh_chan_store
   end
 
   // Lookup check
-  dh_err_e req_err;
-  logic    req_read;
+  // Every request without an error at the port reads the RAM, and the written bit of its tone is applied
+  // at the response, which keeps the wide select of the written bits off the RAM enable. The bit is taken
+  // in the request cycle, in two steps: the bank and the high tone bits pick a group of bits, which is
+  // registered, and the low bits pick one of them in the next cycle.
+  localparam int unsigned LowW = (TONE_AW + 2) / 2;
+  localparam int unsigned HighW = TONE_AW - LowW;
+  localparam int unsigned GroupBits = 2 ** LowW;
 
-  always_comb begin
-    req_err = req_err_i;
-    if ((req_err_i == DH_ERR_NONE) && !written_q[req_bank_i][req_tone_i]) begin
-      req_err = DH_ERR_UNWRITTEN;
+  logic                                req_read;
+  logic [ 2**HighW-1:0][GroupBits-1:0] written_groups[N_BANKS];
+  logic [GroupBits-1:0]                read_group_q;
+  logic [     LowW-1:0]                read_low_q;
+  logic                                read_written;
+
+  assign req_read = req_valid_i && (req_err_i == DH_ERR_NONE);
+
+  for (genvar b = 0; b < N_BANKS; b++) begin : g_groups
+    assign written_groups[b] = (2 ** TONE_AW)'(written_q[b]);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_valid_i) begin
+      read_group_q <= written_groups[req_bank_i][req_tone_i[TONE_AW-1:LowW]];
+      read_low_q   <= req_tone_i[LowW-1:0];
     end
   end
 
-  assign req_read = req_valid_i && (req_err == DH_ERR_NONE);
+  assign read_written = read_group_q[read_low_q];
+
+  // Records are written only while a set loads, so the address select can follow the bank state. A
+  // request for the loading bank can only find its tone unwritten, so it leaves the RAM alone.
+  logic loading_any;
+
+  assign loading_any = loading_q || pending_q;
 
   // One RAM per bank
   logic [REC_W-1:0] rdata[N_BANKS];
@@ -125,23 +148,25 @@ module dh_chan_store
   for (genvar b = 0; b < N_BANKS; b++) begin : g_bank
     logic write;
     logic read;
+    logic loading;
 
-    assign write = rec_valid_i && (load_bank == 1'(b));
-    assign read  = req_read && (req_bank_i == 1'(b));
+    assign write   = rec_valid_i && (load_bank == 1'(b));
+    assign read    = req_read && (req_bank_i == 1'(b));
+    assign loading = loading_any && (load_bank == 1'(b));
 
     dh_ram_sp #(
         .DEPTH(N_TONES),
         .WIDTH(REC_W)
     ) u_ram (
         .clk_i  (clk_i),
-        .en_i   (write || read),
+        .en_i   (write || (read && !loading)),
         .we_i   (write),
-        .addr_i (write ? rec_tone_i : req_tone_i),
+        .addr_i (loading ? rec_tone_i : req_tone_i),
         .wdata_i(rec_i),
         .rdata_o(rdata[b])
     );
 
-    `DH_ASSERT(ReadWriteApart, !(write && read))
+    `DH_ASSERT(NoReadWhileLoading, !(read && loading && written_q[b][req_tone_i]))
   end
 
   // Response pipeline
@@ -149,6 +174,7 @@ module dh_chan_store
   logic         [SLOT_W-1:0] read_slot_q;
   dh_err_e                   read_err_q;
   logic                      read_bank_q;
+  dh_err_e                   read_err;
   logic                      rsp_valid_q;
   logic         [SLOT_W-1:0] rsp_slot_q;
   dh_err_e                   rsp_err_q;
@@ -167,20 +193,29 @@ module dh_chan_store
   always_ff @(posedge clk_i) begin
     if (req_valid_i) begin
       read_slot_q <= req_slot_i;
-      read_err_q  <= req_err;
+      read_err_q  <= req_err_i;
       read_bank_q <= req_bank_i;
     end
     if (read_valid_q) begin
       rsp_slot_q <= read_slot_q;
-      rsp_err_q  <= read_err_q;
-      rsp_rec_q  <= (read_err_q == DH_ERR_NONE) ? rdata[read_bank_q] : '0;
+      rsp_err_q  <= read_err;
+      rsp_rec_q  <= rdata[read_bank_q];
+    end
+  end
+
+  always_comb begin
+    read_err = read_err_q;
+    if ((read_err_q == DH_ERR_NONE) && !read_written) begin
+      read_err = DH_ERR_UNWRITTEN;
     end
   end
 
   assign rsp_valid_o                 = rsp_valid_q;
   assign rsp_slot_o                  = rsp_slot_q;
   assign rsp_err_o                   = rsp_err_q;
-  assign rsp_rec_o                   = rsp_rec_q;
+  // The record is cleared after its register, so that the written bit does not reach every bit of it
+  // in the cycle it is read
+  assign rsp_rec_o                   = (rsp_err_q == DH_ERR_NONE) ? rsp_rec_q : '0;
 
   // Outputs
   assign active_bank_o               = active_bank_q;
@@ -198,11 +233,13 @@ module dh_chan_store
   // Protocol checks
   `DH_ASSERT(CommitWhenEmpty, flip |-> !busy_i)
   `DH_ASSERT(CommitPulse, commit_q |=> !commit_q)
-  `DH_ASSERT(WriteWhileLoading, rec_valid_i |-> (loading_q || pending_q))
+  `DH_ASSERT(WriteWhileLoading, rec_valid_i |-> loading_any)
   `DH_ASSERT(WrittenAfterWrite, rec_valid_i |=> written_q[$past(load_bank)][$past(rec_tone_i)])
   `DH_ASSERT(EndAfterStart, set_end_i |-> (loading_q || set_start_i))
   `DH_ASSERT(StartWhenAllowed, set_start_i |-> $past(start_allowed_o))
-  `DH_ASSERT(NoClearUnderLookup, (set_start_i && req_read) |-> (req_bank_i != load_bank))
+  `DH_ASSERT(
+      NoClearUnderLookup,
+      (set_start_i && req_read && written_q[req_bank_i][req_tone_i]) |-> (req_bank_i != load_bank))
   `DH_ASSERT(LookupLatency, rsp_valid_o |-> $past(req_valid_i, LOOKUP_LATENCY))
   `DH_ASSERT(ErrorRecordZero, (rsp_valid_o && (rsp_err_o != DH_ERR_NONE)) |-> (rsp_rec_o == '0))
   `DH_ASSERT_KNOWN(ResponseKnown, rsp_valid_o ? {rsp_err_o, rsp_rec_o} : '0)
