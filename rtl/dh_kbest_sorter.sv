@@ -39,11 +39,6 @@ module dh_kbest_sorter
   // Cycles from the last pair to the sorted list
   localparam int unsigned Latency = ROOT ? 4 : 7;
 
-  // Smaller {metric, index} first, invalid last
-  function automatic logic output_before(input dh_key_t x, input dh_key_t y);
-    return {~x.valid, x.metric, x.index} < {~y.valid, y.metric, y.index};
-  endfunction
-
   // Vector tag pipeline
   logic    [Latency-1:0]             stage_q;
   logic    [Latency-1:0][SLOT_W-1:0] slot_q;
@@ -168,8 +163,10 @@ module dh_kbest_sorter
       end
 
       dh_sort_subgroup #(
-          .LEN (K_MAX),
-          .HOLD(NeedHold && Lower)
+          .LEN        (K_MAX),
+          .HOLD       (NeedHold && Lower),
+          .SLOT       (Slot),
+          .LOADED_SLOT(Slot + 1)
       ) u_subgroup (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
@@ -183,17 +180,21 @@ module dh_kbest_sorter
       );
     end
 
+    // Up to level 3 the lower list of each node holds the lower slots, so it goes to input B. Level 4
+    // meets even and odd slots, and compares whole keys.
+
     // Level 1
     for (genvar n = 0; n < 4; n++) begin : g_level1
       dh_merge_node #(
-          .IN_LEN (K_MAX),
-          .OUT_LEN(K_MAX)
+          .IN_LEN       (K_MAX),
+          .OUT_LEN      (K_MAX),
+          .B_SLOTS_BELOW(1'b1)
       ) u_node (
           .clk_i   (clk_i),
           .rst_ni  (rst_ni),
           .en_i    (stage_q[1] || stage_q[2]),
-          .a_i     (group_list[2*n]),
-          .b_i     (group_list[2*n+1]),
+          .a_i     (group_list[2*n+1]),
+          .b_i     (group_list[2*n]),
           .merged_o(level1[n])
       );
     end
@@ -201,28 +202,30 @@ module dh_kbest_sorter
     // Level 2
     for (genvar n = 0; n < 2; n++) begin : g_level2
       dh_merge_node #(
-          .IN_LEN (K_MAX),
-          .OUT_LEN(K_MAX)
+          .IN_LEN       (K_MAX),
+          .OUT_LEN      (K_MAX),
+          .B_SLOTS_BELOW(1'b1)
       ) u_node (
           .clk_i   (clk_i),
           .rst_ni  (rst_ni),
           .en_i    (stage_q[2] || stage_q[3]),
-          .a_i     (level1[2*n]),
-          .b_i     (level1[2*n+1]),
+          .a_i     (level1[2*n+1]),
+          .b_i     (level1[2*n]),
           .merged_o(level2[n])
       );
     end
 
     // Level 3
     dh_merge_node #(
-        .IN_LEN (K_MAX),
-        .OUT_LEN(K_MAX)
+        .IN_LEN       (K_MAX),
+        .OUT_LEN      (K_MAX),
+        .B_SLOTS_BELOW(1'b1)
     ) u_level3 (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .en_i    (stage_q[3] || stage_q[4]),
-        .a_i     (level2[0]),
-        .b_i     (level2[1]),
+        .a_i     (level2[1]),
+        .b_i     (level2[0]),
         .merged_o(level3)
     );
 
@@ -267,7 +270,7 @@ module dh_kbest_sorter
     logic ok;
     ok = 1'b1;
     for (int i = 0; i + 1 < K_MAX; i++) begin
-      if (list[i+1].valid && !(list[i].valid && output_before(list[i], list[i+1]))) ok = 1'b0;
+      if (list[i+1].valid && !(list[i].valid && key_before(list[i], list[i+1]))) ok = 1'b0;
     end
     return ok;
   endfunction

@@ -9,8 +9,10 @@
 module dh_merge_node
   import dh_pkg::*;
 #(
-    parameter int unsigned IN_LEN  = K_MAX,
-    parameter int unsigned OUT_LEN = K_MAX
+    parameter int unsigned IN_LEN        = K_MAX,
+    parameter int unsigned OUT_LEN       = K_MAX,
+    // Every slot in list B is below every slot in list A, so the keys compare without their slot
+    parameter bit          B_SLOTS_BELOW = 1'b0
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
@@ -22,40 +24,11 @@ module dh_merge_node
 
   localparam int unsigned KeyWidth = $bits(dh_key_t);
 
-  // Smaller {metric, index} first, invalid last. Written as a tree of (less, equal) pairs, because
-  // synthesis otherwise builds a ripple compare.
-  function automatic logic merge_before(input dh_key_t x, input dh_key_t y);
-    localparam int unsigned KeyW = $bits(dh_key_t);
-    logic [KeyW-1:0] a;
-    logic [KeyW-1:0] b;
-    logic [KeyW-1:0] less;
-    logic [KeyW-1:0] equal;
-    int unsigned count;
-    a = {~x.valid, x.metric, x.index};
-    b = {~y.valid, y.metric, y.index};
-    less = ~a & b;
-    equal = ~(a ^ b);
-    count = KeyW;
-    for (int level = 0; level < $clog2(KeyW); level++) begin
-      for (int i = 0; i < KeyW; i++) begin
-        if (2 * i + 1 < count) begin
-          less[i]  = less[2*i+1] | (equal[2*i+1] & less[2*i]);
-          equal[i] = equal[2*i+1] & equal[2*i];
-        end else if (2 * i < count) begin
-          less[i]  = less[2*i];
-          equal[i] = equal[2*i];
-        end
-      end
-      count = (count + 1) / 2;
-    end
-    return less[0];
-  endfunction
-
   function automatic logic in_sorted(input dh_key_t [IN_LEN-1:0] list);
     logic ok;
     ok = 1'b1;
     for (int i = 0; i + 1 < IN_LEN; i++) begin
-      if (merge_before(list[i+1], list[i])) ok = 1'b0;
+      if (key_before(list[i+1], list[i])) ok = 1'b0;
     end
     return ok;
   endfunction
@@ -64,9 +37,17 @@ module dh_merge_node
     logic ok;
     ok = 1'b1;
     for (int i = 0; i + 1 < OUT_LEN; i++) begin
-      if (merge_before(list[i+1], list[i])) ok = 1'b0;
+      if (key_before(list[i+1], list[i])) ok = 1'b0;
     end
     return ok;
+  endfunction
+
+  // Equal keys without their slot still go to B, which then holds the smaller index
+  function automatic dh_key_t compare_key(input dh_key_t key);
+    dh_key_t result;
+    result = key;
+    if (B_SLOTS_BELOW) result.index[SLOT16_W-1:0] = '0;
+    return result;
   endfunction
 
   // Comparator triangle
@@ -77,7 +58,7 @@ module dh_merge_node
     for (int i = 0; i < IN_LEN; i++) begin
       for (int j = 0; j < IN_LEN; j++) begin
         if (i + j < OUT_LEN) begin
-          a_first[i][j] = merge_before(a_i[i], b_i[j]);
+          a_first[i][j] = key_before(compare_key(a_i[i]), compare_key(b_i[j]));
         end
       end
     end

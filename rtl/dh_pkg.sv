@@ -274,4 +274,33 @@ package dh_pkg;
     return j * (j - 1) / 2 + i;
   endfunction
 
+  // Sorter key order: smaller {metric, index} first, invalid last. Written as a tree of (less, equal)
+  // pairs, because synthesis otherwise builds a ripple compare.
+  function automatic logic key_before(input dh_key_t x, input dh_key_t y);
+    localparam int unsigned KeyW = $bits(dh_key_t);
+    logic [KeyW-1:0] a;
+    logic [KeyW-1:0] b;
+    logic [KeyW-1:0] less;
+    logic [KeyW-1:0] equal;
+    int unsigned count;
+    a = {~x.valid, x.metric, x.index};
+    b = {~y.valid, y.metric, y.index};
+    less = ~a & b;
+    equal = ~(a ^ b);
+    count = KeyW;
+    for (int level = 0; level < $clog2(KeyW); level++) begin
+      for (int i = 0; i < KeyW; i++) begin
+        if (2 * i + 1 < count) begin
+          less[i]  = less[2*i+1] | (equal[2*i+1] & less[2*i]);
+          equal[i] = equal[2*i+1] & equal[2*i];
+        end else if (2 * i < count) begin
+          less[i]  = less[2*i];
+          equal[i] = equal[2*i];
+        end
+      end
+      count = (count + 1) / 2;
+    end
+    return less[0];
+  endfunction
+
 endpackage
