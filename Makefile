@@ -27,14 +27,16 @@ endif
 ELAB_FILELIST = $(call filelist,$(DEFAULT_BUILD))
 SYNTH_FILELIST = $(call filelist,$(DEFAULT_BUILD))
 
-.PHONY: help lint test elab synth ci formal mutants versions print-team-tools partial-lists clean
+.PHONY: help lint test coverage coverage-report elab synth ci formal mutants versions print-team-tools partial-lists \
+  clean
 
 help:
 	@echo "make lint   Verilator -Wall and slang on the 2x2, 4x4 and 8x8 builds (TOP=$(TOP))"
 	@echo "make test   unit and top-level simulations"
+	@echo "make coverage line and branch coverage of rtl/ and the plan's cover points, from make test's builds"
 	@echo "make elab   synthesis lint of the default build"
 	@echo "make synth  synthesis of the default build at the slow corner"
-	@echo "make ci     lint, test and elab with one closing count"
+	@echo "make ci     lint, test, coverage, elab, formal and mutants with one closing count"
 	@echo "make formal every proof under dv/formal, and the same properties as assertions in the simulator"
 	@echo "make mutants the mutant table's rows of the units in dv/mutants/units.txt"
 
@@ -70,12 +72,33 @@ lint: partial-lists
 	if [ -n "$$failed" ]; then echo "ERROR: lint failed:$$failed"; exit 1; fi; \
 	echo "lint: clean on $(LINT_BUILDS)"
 
+# Every Verilator build carries coverage counters, so make coverage reuses the builds of make test
+COVERAGE_DIR = $(BUILD)/coverage
+COVERAGE_DATA = $(COVERAGE_DIR)/data
+COVERAGE_EXCLUSIONS = dv/coverage/exclusions.txt
+# TEAM_SIM=0 leaves out the top-level runs in the team simulator, which count no coverage
+TEAM_SIM ?= 1
+
 test:
 	@command -v verilator >/dev/null || { echo "ERROR: verilator not found"; exit 1; }
-	@command -v $(firstword $(TEAM_SIM_RUN)) >/dev/null || { echo "ERROR: the team simulator is not found"; exit 1; }
+	@[ "$(TEAM_SIM)" != 1 ] || command -v $(firstword $(TEAM_SIM_RUN)) >/dev/null || \
+	  { echo "ERROR: the team simulator is not found"; exit 1; }
 	@TEAM_SIM_RUN='$(TEAM_SIM_RUN)' TEAM_SIM_DPI='$(TEAM_SIM_DPI)' TEAM_SIM_NAME='$(TEAM_SIM_NAME)' \
-	  $(PYTHON) dv/scripts/run_tests.py --jobs $(NPROC) --timeout $(TEST_TIMEOUT) --team-sim \
-	  --build-dir $(BUILD)/sim $(TEST_ARGS)
+	  $(PYTHON) dv/scripts/run_tests.py --jobs $(NPROC) --timeout $(TEST_TIMEOUT) \
+	  $(if $(filter 1,$(TEAM_SIM)),--team-sim) --coverage $(COVERAGE_DATA) --build-dir $(BUILD)/sim $(TEST_ARGS)
+
+# Fresh counts from every Verilator test, then the report; fails on a failed test as well
+coverage:
+	@rm -rf $(COVERAGE_DATA)
+	@$(MAKE) --no-print-directory test TEAM_SIM=0; status=$$?; \
+	  $(MAKE) --no-print-directory coverage-report || status=1; \
+	  [ $$status -eq 0 ] || echo "ERROR: coverage failed, or a test failed"; exit $$status
+
+# 90% of the RTL's lines and of its branches, and every cover point of dv/tb/dh_tb_cover.sv hit
+coverage-report:
+	@command -v verilator_coverage >/dev/null || { echo "ERROR: verilator_coverage not found"; exit 1; }
+	@$(PYTHON) dv/scripts/coverage_report.py --data $(COVERAGE_DATA) --out $(COVERAGE_DIR) \
+	  --exclusions $(COVERAGE_EXCLUSIONS) --target 90
 
 elab: partial-lists
 	$(ELAB_RECIPE)
@@ -83,21 +106,25 @@ elab: partial-lists
 synth: partial-lists
 	$(SYNTH_RECIPE)
 
-# Lint, elab, the proofs and the mutant run count as one test each beside every simulation
+# Lint, coverage, elab, the proofs and the mutant run count as one test each beside every simulation.
+# Coverage reads the counts of the simulations just run, so it costs no build of its own.
 ci:
 	@mkdir -p $(BUILD)/ci
 	@rm -f $(BUILD)/ci/*.result
+	@rm -rf $(COVERAGE_DATA)
 	@if $(MAKE) --no-print-directory lint; then echo "PASS lint"; else echo "FAIL lint"; fi \
 	  | tee /dev/stderr | tail -n 1 > $(BUILD)/ci/lint.result
 	@$(MAKE) --no-print-directory test TEST_ARGS="--no-summary --results $(BUILD)/ci/test.result $(TEST_ARGS)" || true
+	@if $(MAKE) --no-print-directory coverage-report; then echo "PASS coverage"; else echo "FAIL coverage"; fi \
+	  | tee /dev/stderr | tail -n 1 > $(BUILD)/ci/coverage.result
 	@if $(MAKE) --no-print-directory elab; then echo "PASS elab"; else echo "FAIL elab"; fi \
 	  | tee /dev/stderr | tail -n 1 > $(BUILD)/ci/elab.result
 	@if $(MAKE) --no-print-directory formal; then echo "PASS formal"; else echo "FAIL formal"; fi \
 	  | tee /dev/stderr | tail -n 1 > $(BUILD)/ci/formal.result
 	@if $(MAKE) --no-print-directory mutants; then echo "PASS mutants"; else echo "FAIL mutants"; fi \
 	  | tee /dev/stderr | tail -n 1 > $(BUILD)/ci/mutants.result
-	@$(PYTHON) dv/scripts/summary.py $(BUILD)/ci/lint.result $(BUILD)/ci/test.result $(BUILD)/ci/elab.result \
-	  $(BUILD)/ci/formal.result $(BUILD)/ci/mutants.result
+	@$(PYTHON) dv/scripts/summary.py $(BUILD)/ci/lint.result $(BUILD)/ci/test.result \
+	  $(BUILD)/ci/coverage.result $(BUILD)/ci/elab.result $(BUILD)/ci/formal.result $(BUILD)/ci/mutants.result
 
 # Proofs, each failing on a failed or undecided property, then the benches that hold the same properties
 # as concurrent assertions, in the team simulator

@@ -148,6 +148,7 @@ class Runner:
         self.team_run = os.environ.get("TEAM_SIM_RUN", "")
         self.team_dpi = os.environ.get("TEAM_SIM_DPI", "")
         self.team_name = os.environ.get("TEAM_SIM_NAME", "")
+        self.coverage_dir = Path(args.coverage).resolve() if args.coverage else None
 
     def report(self, name, passed, detail):
         with self.lock:
@@ -179,6 +180,19 @@ class Runner:
         """Build macros and the project's include folder, for both simulators."""
         words = [f"+define+{name}={value}" if value else f"+define+{name}" for name, value in defines.items()]
         return words + [f"+incdir+{INCLUDE_DIR}"]
+
+    def log_build(self, bench, build, simulator, seconds, work):
+        """One line per build on the console and in build_times.tsv beside the builds."""
+        phases = ""
+        log = work / "build.log"
+        if log.exists():
+            found = re.search(r"Walltime [0-9.]+ s \(([^)]*)\)", log.read_text(errors="replace"))
+            phases = found.group(1) if found else ""
+        with self.lock:
+            print(f"BUILD {bench.name}@{build} [{simulator}] {seconds:.0f} s{'  (' + phases + ')' if phases else ''}",
+                  flush=True)
+            with open(self.build_root / "build_times.tsv", "a") as handle:
+                handle.write(f"{bench.name}\t{build}\t{simulator}\t{seconds:.1f}\t{phases}\n")
 
     def key_of(self, bench, defines, simulator, extra):
         digest = hashlib.sha256()
@@ -221,7 +235,7 @@ class Runner:
         defines = dict(self.builds[build])
         defines.update(bench.defines)
         work = self.build_root / bench.name / build / simulator
-        key = self.key_of(bench, defines, simulator, self.team_run)
+        key = self.key_of(bench, defines, simulator, (self.team_run, self.coverage_dir is not None))
         stamp = work / "stamp"
         info = {"work": work, "defines": defines}
         if simulator == "verilator":
@@ -231,9 +245,12 @@ class Runner:
             if work.exists():
                 shutil.rmtree(work)
             work.mkdir(parents=True)
+            started = time.monotonic()
             objects, _ = self.build_dpi(bench, defines, work)
+            # One build serves both the test and the coverage figure
+            coverage = ["--coverage-line", "--coverage-user"] if self.coverage_dir else []
             command = [
-                "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+                "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", *coverage,
                 "--x-initial", "unique", "--x-assign", "unique",
                 "--top-module", bench.top, "-Mdir", work / "obj", "-o", "sim",
                 "-j", str(threads), "-CFLAGS", "-O2" if not bench.is_top else "-O0",
@@ -247,6 +264,7 @@ class Runner:
                 raise RuntimeError(
                     f"build {'timed out' if timed_out else 'failed'}, see {work / 'build.log'}"
                 )
+            self.log_build(bench, build, simulator, time.monotonic() - started, work)
         else:
             if stamp.exists() and stamp.read_text() == key:
                 info["library"] = work / "libdpi.so" if bench.csrc else None
@@ -272,6 +290,11 @@ class Runner:
         log = log_dir / f"{name}.log"
         if simulator == "verilator":
             command = [info["binary"], "+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs]
+            if self.coverage_dir:
+                self.coverage_dir.mkdir(parents=True, exist_ok=True)
+                data = self.coverage_dir / f"{bench.name}__{build}__{name}.dat"
+                data.unlink(missing_ok=True)
+                command.append(f"+verilator+coverage+file+{data}")
         else:
             fields = {
                 "top": bench.top,
@@ -393,6 +416,7 @@ def main():
     parser.add_argument("--team-sim", action="store_true", help="also run the top-level tests in the team simulator")
     parser.add_argument("--results", help="write PASS/FAIL lines here")
     parser.add_argument("--no-summary", action="store_true", help="leave out the closing count")
+    parser.add_argument("--coverage", metavar="DIR", help="build with line, branch and user coverage, data to DIR")
     args = parser.parse_args()
     sys.exit(Runner(args).main())
 

@@ -12,4 +12,5 @@ dv/tb/dh_tb_env_pkg.sv
 dv/tb/dh_tb_register_test_pkg.sv
 dv/tb/dh_tb_test_pkg.sv
 dv/tb/dh_tb_protocol_checker.sv
+dv/tb/dh_tb_cover.sv
 dv/tb/tb_dh_mimo_top.sv

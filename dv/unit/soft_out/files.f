@@ -2,4 +2,5 @@
 rtl/dh_pkg.sv
 dv/cmodel/dh_dpi_pkg.sv
 rtl/dh_soft_out.sv
+dv/tb/dh_tb_cover.sv
 dv/unit/soft_out/tb_soft_out.sv

@@ -6,6 +6,7 @@ rtl/dh_survivor_estimate.sv
 rtl/dh_cluster_select.sv
 rtl/dh_ped.sv
 rtl/dh_child_gen.sv
+dv/tb/dh_tb_cover.sv
 rtl/dh_merge_node.sv
 rtl/dh_sort_subgroup.sv
 rtl/dh_kbest_sorter.sv
