@@ -107,22 +107,36 @@ synth: partial-lists
 	$(SYNTH_RECIPE)
 
 # Lint, coverage, elab, the proofs and the mutant run count as one test each beside every simulation.
-# Coverage reads the counts of the simulations just run, so it costs no build of its own.
+# Lint, elab and the proofs are mostly single-threaded, so they run beside the simulations and fill the
+# cores that the builds leave idle; their logs are printed once the simulations end. Coverage reads the
+# counts of the simulations just run, so it costs no build of its own.
+CI_BESIDE_TEST = lint elab formal
+
 ci:
 	@mkdir -p $(BUILD)/ci
-	@rm -f $(BUILD)/ci/*.result
+	@rm -f $(BUILD)/ci/*.result $(BUILD)/ci/*.log $(BUILD)/ci/times.txt
 	@rm -rf $(COVERAGE_DATA)
-	@if $(MAKE) --no-print-directory lint; then echo "PASS lint"; else echo "FAIL lint"; fi \
-	  | tee /dev/stderr | tail -n 1 > $(BUILD)/ci/lint.result
-	@$(MAKE) --no-print-directory test TEST_ARGS="--no-summary --results $(BUILD)/ci/test.result $(TEST_ARGS)" || true
+	@for check in $(CI_BESIDE_TEST); do \
+	  ( begin=$$(date +%s); \
+	    if $(MAKE) --no-print-directory $$check > $(BUILD)/ci/$$check.log 2>&1 </dev/null; then state=PASS; \
+	    else state=FAIL; fi; \
+	    echo "$$state $$check" > $(BUILD)/ci/$$check.result; \
+	    echo "$$check $$(( $$(date +%s) - begin )) s" >> $(BUILD)/ci/times.txt ) & \
+	done; \
+	begin=$$(date +%s); \
+	$(MAKE) --no-print-directory test TEST_ARGS="--no-summary --results $(BUILD)/ci/test.result $(TEST_ARGS)" || true; \
+	echo "test $$(( $$(date +%s) - begin )) s" >> $(BUILD)/ci/times.txt; \
+	wait; \
+	for check in $(CI_BESIDE_TEST); do \
+	  echo "== $$check"; cat $(BUILD)/ci/$$check.log; cat $(BUILD)/ci/$$check.result 2>/dev/null; \
+	done
 	@if $(MAKE) --no-print-directory coverage-report; then echo "PASS coverage"; else echo "FAIL coverage"; fi \
 	  | tee /dev/stderr | tail -n 1 > $(BUILD)/ci/coverage.result
-	@if $(MAKE) --no-print-directory elab; then echo "PASS elab"; else echo "FAIL elab"; fi \
-	  | tee /dev/stderr | tail -n 1 > $(BUILD)/ci/elab.result
-	@if $(MAKE) --no-print-directory formal; then echo "PASS formal"; else echo "FAIL formal"; fi \
-	  | tee /dev/stderr | tail -n 1 > $(BUILD)/ci/formal.result
-	@if $(MAKE) --no-print-directory mutants; then echo "PASS mutants"; else echo "FAIL mutants"; fi \
-	  | tee /dev/stderr | tail -n 1 > $(BUILD)/ci/mutants.result
+	@begin=$$(date +%s); \
+	if $(MAKE) --no-print-directory mutants; then echo "PASS mutants"; else echo "FAIL mutants"; fi \
+	  | tee /dev/stderr | tail -n 1 > $(BUILD)/ci/mutants.result; \
+	echo "mutants $$(( $$(date +%s) - begin )) s" >> $(BUILD)/ci/times.txt
+	@echo "== wall-clock seconds per check"; cat $(BUILD)/ci/times.txt
 	@$(PYTHON) dv/scripts/summary.py $(BUILD)/ci/lint.result $(BUILD)/ci/test.result \
 	  $(BUILD)/ci/coverage.result $(BUILD)/ci/elab.result $(BUILD)/ci/formal.result $(BUILD)/ci/mutants.result
 

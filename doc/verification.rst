@@ -92,6 +92,67 @@ Only the hardest units have their own testbench against the model: the preproces
      - hand-worked values
      - the DPI packing of every type
 
+Coverage
+--------
+
+Every Verilator build of ``make test`` carries line, branch and user coverage counters, and every test
+writes its counts to ``build/coverage/data/``. ``make coverage`` merges them with ``verilator_coverage``
+and reports the lines and branches of ``rtl/`` per unit and for the whole design. The target is 90% of
+the lines and 90% of the branches of the whole design. Testbenches, models and the C model are not
+counted. The counts come from every unit bench and from the top level in the builds that run in
+Verilator (4x4 and 2x2). The top-level builds that run only in the team simulator add nothing.
+
+Code that is left out is listed in ``dv/coverage/exclusions.txt``, one line per file and source pattern
+with its reason. We exclude only code that cannot run in simulation: constant functions that are
+evaluated at elaboration, checks that exist for assertions only, and defaults that no input reaches. A
+pattern that no longer matches any line fails the report, so an exclusion cannot drift onto other code
+after an edit.
+
+The plan's cover points are covergroups in ``dv/tb/dh_tb_cover.sv``. The file binds one watcher module
+into each unit that sees a case, so the same points are counted in the unit benches that build that unit
+(``child_gen``, ``tree_layer``, ``soft_out``) and at the top level. The bind statements at the end of the
+file are the only place that names signals inside the design. The report lists every bin with its count
+in ``build/coverage/cover_points.txt`` and fails when a bin is never hit, or when a covergroup of the file
+was built into no Verilator run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+     - Sampled
+   * - ``modulation_cg``
+     - QPSK, 16-, 64- and 256-QAM on each stream (a cross of stream and modulation)
+     - every output beat, from the lanes that ``m_llr_tkeep_o`` marks per stream
+   * - ``beat_cg``
+     - mixed modulations in one vector, vector error codes 1, 2 and 3
+     - every output beat, from ``m_llr_tkeep_o`` and ``m_llr_tuser_o[30:29]``
+   * - ``k_cg``
+     - K = 4, 12 and K_MAX
+     - every accepted vector, from its configuration snapshot
+   * - ``event_cg``
+     - each channel beat error (CHAN_ALIGN, CHAN_ORDER, CHAN_TONE, CHAN_TLAST), a commit while vectors are
+       in flight, ``s_y_tvalid_i`` held off because no output buffer entry is free
+     - every cycle at the top level, from the status events, ``chan_commit_o`` and the credit signal
+   * - ``reset_cg``
+     - reset with vectors in flight, with a set loading or waiting to commit, with the output stalled
+     - the falling edge of ``rst_ni``
+   * - ``box_cg``
+     - box widths of 2, 3 and 4 levels per axis, growth up and down, growth at the low and high edge of
+       the constellation, growth blocked by a box that spans the axis, shrinking from either side
+     - the cluster selector's sizing stage, against the box of the kept clusters
+   * - ``removal_cg``
+     - each of the four clusters removed, and all four removed (the fallback)
+     - the cluster selector's removal stage
+   * - ``metric_cg``
+     - a child metric saturated at MET_MAX
+     - the child generator's output
+   * - ``clip_cg``
+     - an LLR of a used lane that takes the clip value because no path has the other bit value
+     - the soft output's lane stage
+
+In the default build K_MAX is 12, so the K = 12 and K_MAX bins are hit by the same vectors.
+
 Formal proofs
 -------------
 

@@ -20,9 +20,20 @@ DEFAULT_BUILD = "4x4"
 # so its top-level tests run in the team simulator only; the 8x8 units still run in Verilator.
 VERILATOR_TOP_SKIP = {
     "8x8": "Verilator conversion of the 8x8 top level exceeds the CI budget",
+    "2x2": "the 2x2 units run in Verilator, and the top level adds 17 minutes of build; the team simulator runs it",
     "4x4_k4": "each extra top-level build costs Verilator minutes of conversion; the team simulator runs it",
     "4x4_k16": "each extra top-level build costs Verilator minutes of conversion; the team simulator runs it",
     "4x4_c9": "each extra top-level build costs Verilator minutes of conversion; the team simulator runs it",
+}
+# C++ optimization of the Verilator builds. Compiling takes most of a build (minutes at -O2) while most
+# tests run for seconds, so builds are compiled without optimization. A bench (or bench@build) named
+# here has tests that run long enough to repay -O1.
+CXX_OPT_DEFAULT = "-O0"
+CXX_OPT = {}
+# Unit builds that run in the team simulator instead of Verilator, because their Verilator build is the
+# longest of the suite while the bench's other builds cover the same lines
+TEAM_SIM_UNITS = {
+    "tree_layer@4x4_k16": "the K_MAX 16 tree layer took Verilator over half an hour to build",
 }
 INCLUDE_DIR = "rtl"
 FAIL_LINE = re.compile(r"%Error|Error:|\bERROR\b|assert\w*\W.*\bfail|\bfail\w*\W.*\bassert", re.IGNORECASE)
@@ -157,7 +168,8 @@ class Runner:
             print(f"{state} {name}{'  ' + detail if detail else ''}", flush=True)
 
     def run(self, command, log, timeout, cwd=ROOT):
-        """Run a command in its own process group; returns (status, timed_out)."""
+        """Run a command in its own process group; returns (status, timed_out, CPU seconds of it and its
+        children)."""
         with open(log, "w") as handle:
             handle.write("$ " + " ".join(shlex.quote(str(c)) for c in command) + "\n")
             handle.flush()
@@ -169,30 +181,38 @@ class Runner:
                 stderr=subprocess.STDOUT,
                 start_new_session=True,
             )
-            try:
-                return process.wait(timeout=timeout), False
-            except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-                return -1, True
+            deadline = time.monotonic() + timeout
+            pause = 0.01
+            while True:
+                pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+                if pid:
+                    process.returncode = os.waitstatus_to_exitcode(status)
+                    return process.returncode, False, usage.ru_utime + usage.ru_stime
+                if time.monotonic() > deadline:
+                    os.killpg(process.pid, signal.SIGKILL)
+                    process.wait()
+                    return -1, True, 0.0
+                time.sleep(pause)
+                pause = min(0.2, pause * 2)
 
     def define_words(self, defines):
         """Build macros and the project's include folder, for both simulators."""
         words = [f"+define+{name}={value}" if value else f"+define+{name}" for name, value in defines.items()]
         return words + [f"+incdir+{INCLUDE_DIR}"]
 
-    def log_build(self, bench, build, simulator, seconds, work):
-        """One line per build on the console and in build_times.tsv beside the builds."""
+    def log_build(self, bench, build, simulator, seconds, cpu, work):
+        """One line per build on the console and in build_times.tsv beside the builds: wall and CPU seconds,
+        and Verilator's own phases."""
         phases = ""
         log = work / "build.log"
         if log.exists():
             found = re.search(r"Walltime [0-9.]+ s \(([^)]*)\)", log.read_text(errors="replace"))
             phases = found.group(1) if found else ""
         with self.lock:
-            print(f"BUILD {bench.name}@{build} [{simulator}] {seconds:.0f} s{'  (' + phases + ')' if phases else ''}",
-                  flush=True)
+            print(f"BUILD {bench.name}@{build} [{simulator}] {seconds:.0f} s, CPU {cpu:.0f} s"
+                  f"{'  (' + phases + ')' if phases else ''}", flush=True)
             with open(self.build_root / "build_times.tsv", "a") as handle:
-                handle.write(f"{bench.name}\t{build}\t{simulator}\t{seconds:.1f}\t{phases}\n")
+                handle.write(f"{bench.name}\t{build}\t{simulator}\t{seconds:.1f}\t{cpu:.1f}\t{phases}\n")
 
     def key_of(self, bench, defines, simulator, extra):
         digest = hashlib.sha256()
@@ -220,22 +240,31 @@ class Runner:
             flags.append(f"-I{source_path.parent}")
         for source in bench.csrc:
             target = work / (Path(source).stem + ".o")
-            status, _ = self.run(["cc", *flags, "-c", ROOT / source, "-o", target], work / "cc.log", 300)
+            status, _, _ = self.run(["cc", *flags, "-c", ROOT / source, "-o", target], work / "cc.log", 300)
             if status != 0:
                 raise RuntimeError(f"C compile of {source} failed, see {work / 'cc.log'}")
             objects.append(target)
         library = work / "libdpi.so"
-        status, _ = self.run(["cc", "-shared", "-o", library, *objects], work / "ld.log", 300)
+        status, _, _ = self.run(["cc", "-shared", "-o", library, *objects], work / "ld.log", 300)
         if status != 0:
             raise RuntimeError(f"DPI library link failed, see {work / 'ld.log'}")
         return objects, library
+
+    def verilator_options(self, bench, build):
+        """Options of a Verilator build; one build serves both the tests and the coverage figure."""
+        level = CXX_OPT.get(f"{bench.name}@{build}", CXX_OPT.get(bench.name, CXX_OPT_DEFAULT))
+        options = ["--timing", "--assert", "-Wno-fatal", "--x-initial", "unique", "--x-assign", "unique"]
+        if self.coverage_dir:
+            options += ["--coverage-line", "--coverage-user"]
+        return options + ["-CFLAGS", level, "-MAKEFLAGS", f"OPT_FAST={level} OPT_SLOW={level} OPT_GLOBAL={level}"]
 
     def compile(self, bench, build, simulator, threads):
         """Build once per (testbench, build, simulator); returns a dict with what a run needs."""
         defines = dict(self.builds[build])
         defines.update(bench.defines)
         work = self.build_root / bench.name / build / simulator
-        key = self.key_of(bench, defines, simulator, (self.team_run, self.coverage_dir is not None))
+        options = self.verilator_options(bench, build) if simulator == "verilator" else self.team_run
+        key = self.key_of(bench, defines, simulator, options)
         stamp = work / "stamp"
         info = {"work": work, "defines": defines}
         if simulator == "verilator":
@@ -247,24 +276,17 @@ class Runner:
             work.mkdir(parents=True)
             started = time.monotonic()
             objects, _ = self.build_dpi(bench, defines, work)
-            # One build serves both the test and the coverage figure
-            coverage = ["--coverage-line", "--coverage-user"] if self.coverage_dir else []
             command = [
-                "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", *coverage,
-                "--x-initial", "unique", "--x-assign", "unique",
-                "--top-module", bench.top, "-Mdir", work / "obj", "-o", "sim",
-                "-j", str(threads), "-CFLAGS", "-O2" if not bench.is_top else "-O0",
-                # The top level's C++ is several hundred megabytes, which the compiler only gets through
-                # in the CI budget without optimization
-                *(["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"] if bench.is_top else []),
+                "verilator", "--binary", "--top-module", bench.top, "-Mdir", work / "obj", "-o", "sim",
+                "-j", str(threads), *self.verilator_options(bench, build),
                 *self.define_words(defines), "-f", bench.files, *objects,
             ]
-            status, timed_out = self.run(command, work / "build.log", self.args.compile_timeout)
+            status, timed_out, cpu = self.run(command, work / "build.log", self.args.compile_timeout)
             if status != 0 or not info["binary"].exists():
                 raise RuntimeError(
                     f"build {'timed out' if timed_out else 'failed'}, see {work / 'build.log'}"
                 )
-            self.log_build(bench, build, simulator, time.monotonic() - started, work)
+            self.log_build(bench, build, simulator, time.monotonic() - started, cpu, work)
         else:
             if stamp.exists() and stamp.read_text() == key:
                 info["library"] = work / "libdpi.so" if bench.csrc else None
@@ -307,7 +329,7 @@ class Runner:
             }
             command = shlex.split(self.team_run.format(**fields))
         started = time.monotonic()
-        status, timed_out = self.run(command, log, self.args.timeout)
+        status, timed_out, _ = self.run(command, log, self.args.timeout)
         elapsed = time.monotonic() - started
         text = log.read_text(errors="replace")
         body = text.split("\n", 1)[1] if "\n" in text else ""
@@ -352,14 +374,27 @@ class Runner:
             for name, build, plusargs in tests:
                 if self.args.filter and not re.search(self.args.filter, f"{bench.name}/{name}"):
                     continue
-                for simulator in simulators_top if bench.is_top else ["verilator"]:
+                simulators = simulators_top if bench.is_top else ["verilator"]
+                if f"{bench.name}@{build}" in TEAM_SIM_UNITS:
+                    simulators = [self.team_name] if self.args.team_sim else []
+                    if not simulators:
+                        label = f"{bench.name}/{name}@{build}"
+                        print(f"NOT RUN {label} ({TEAM_SIM_UNITS[f'{bench.name}@{build}']}; team simulator off)",
+                              flush=True)
+                for simulator in simulators:
                     if bench.is_top and simulator == "verilator" and build in VERILATOR_TOP_SKIP:
                         label = f"{bench.name}/{name}@{build}"
                         print(f"NOT RUN {label} [verilator] ({VERILATOR_TOP_SKIP[build]})", flush=True)
                         continue
                     plan.setdefault((bench, build, simulator), []).append((name, plusargs))
-        # Top-level builds are the longest, so they start first and get every core
-        plan = dict(sorted(plan.items(), key=lambda item: not item[0][0].is_top))
+        # Longest first: top-level builds (which get every core), team simulator runs, then unit builds by
+        # the size of their sources
+        def cost(item):
+            bench, _, simulator = item[0]
+            size = sum(path.stat().st_size for path in files_of(bench.files) if path.exists())
+            return (not bench.is_top, simulator == "verilator", -size)
+
+        plan = dict(sorted(plan.items(), key=cost))
 
         jobs = self.args.jobs
         threads = max(1, jobs // max(1, min(len(plan), jobs)))
