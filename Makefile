@@ -8,6 +8,8 @@ DEFAULT_BUILD ?= 4x4
 LINT_BUILDS ?= 2x2 4x4 8x8
 NPROC := $(shell nproc 2>/dev/null || echo 2)
 TEST_TIMEOUT ?= 300
+# The team simulator compiles the design at every run, and on a loaded machine that alone took minutes
+TEAM_SIM_TIMEOUT ?= 900
 PYTHON ?= python3
 # PARTIAL=1 reads only the listed RTL files that exist (for work in progress, never in CI)
 PARTIAL ?= 0
@@ -84,7 +86,7 @@ test:
 	@[ "$(TEAM_SIM)" != 1 ] || command -v $(firstword $(TEAM_SIM_RUN)) >/dev/null || \
 	  { echo "ERROR: the team simulator is not found"; exit 1; }
 	@TEAM_SIM_RUN='$(TEAM_SIM_RUN)' TEAM_SIM_DPI='$(TEAM_SIM_DPI)' TEAM_SIM_NAME='$(TEAM_SIM_NAME)' \
-	  $(PYTHON) dv/scripts/run_tests.py --jobs $(NPROC) --timeout $(TEST_TIMEOUT) \
+	  $(PYTHON) dv/scripts/run_tests.py --jobs $(NPROC) --timeout $(TEST_TIMEOUT) --team-timeout $(TEAM_SIM_TIMEOUT) \
 	  $(if $(filter 1,$(TEAM_SIM)),--team-sim) --coverage $(COVERAGE_DATA) --build-dir $(BUILD)/sim $(TEST_ARGS)
 
 # Fresh counts from every Verilator test, then the report; fails on a failed test as well

@@ -329,13 +329,15 @@ class Runner:
             }
             command = shlex.split(self.team_run.format(**fields))
         started = time.monotonic()
-        status, timed_out, _ = self.run(command, log, self.args.timeout)
+        # The team simulator compiles at every run, so its runs get their own limit
+        timeout = self.args.timeout if simulator == "verilator" else self.args.team_timeout
+        status, timed_out, _ = self.run(command, log, timeout)
         elapsed = time.monotonic() - started
         text = log.read_text(errors="replace")
         body = text.split("\n", 1)[1] if "\n" in text else ""
         problems = []
         if timed_out:
-            problems.append(f"time-out after {self.args.timeout} s")
+            problems.append(f"time-out after {timeout} s")
         elif status != 0:
             problems.append(f"exit status {status}")
         if not PASS_LINE.search(body):
@@ -442,6 +444,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=300, help="wall-clock seconds per test")
+    parser.add_argument("--team-timeout", type=int, default=900, help="wall-clock seconds per team simulator run")
     parser.add_argument("--compile-timeout", type=int, default=3600)
     parser.add_argument("--build-dir", default="build/sim")
     parser.add_argument("--unit-dir", default="dv/unit", help="folder of the unit testbenches")
