@@ -20,7 +20,7 @@ DEFAULT_BUILD = "4x4"
 # so its top-level tests run in the team simulator only; the 8x8 units still run in Verilator.
 VERILATOR_TOP_SKIP = {
     "8x8": "Verilator conversion of the 8x8 top level exceeds the CI budget",
-    "2x2": "the 2x2 units run in Verilator, and the top level adds 17 minutes of build; the team simulator runs it",
+    "2x2": "the 2x2 units run in Verilator, and this top-level build took 17 minutes; the team simulator runs it",
     "4x4_k4": "each extra top-level build costs Verilator minutes of conversion; the team simulator runs it",
     "4x4_k16": "each extra top-level build costs Verilator minutes of conversion; the team simulator runs it",
     "4x4_c9": "each extra top-level build costs Verilator minutes of conversion; the team simulator runs it",
@@ -30,11 +30,6 @@ VERILATOR_TOP_SKIP = {
 # here has tests that run long enough to repay -O1.
 CXX_OPT_DEFAULT = "-O0"
 CXX_OPT = {}
-# Unit builds that run in the team simulator instead of Verilator, because their Verilator build is the
-# longest of the suite while the bench's other builds cover the same lines
-TEAM_SIM_UNITS = {
-    "tree_layer@4x4_k16": "the K_MAX 16 tree layer took Verilator over half an hour to build",
-}
 INCLUDE_DIR = "rtl"
 FAIL_LINE = re.compile(r"%Error|Error:|\bERROR\b|assert\w*\W.*\bfail|\bfail\w*\W.*\bassert", re.IGNORECASE)
 PASS_LINE = re.compile(r"^TEST PASSED", re.MULTILINE)
@@ -376,14 +371,7 @@ class Runner:
             for name, build, plusargs in tests:
                 if self.args.filter and not re.search(self.args.filter, f"{bench.name}/{name}"):
                     continue
-                simulators = simulators_top if bench.is_top else ["verilator"]
-                if f"{bench.name}@{build}" in TEAM_SIM_UNITS:
-                    simulators = [self.team_name] if self.args.team_sim else []
-                    if not simulators:
-                        label = f"{bench.name}/{name}@{build}"
-                        print(f"NOT RUN {label} ({TEAM_SIM_UNITS[f'{bench.name}@{build}']}; team simulator off)",
-                              flush=True)
-                for simulator in simulators:
+                for simulator in simulators_top if bench.is_top else ["verilator"]:
                     if bench.is_top and simulator == "verilator" and build in VERILATOR_TOP_SKIP:
                         label = f"{bench.name}/{name}@{build}"
                         print(f"NOT RUN {label} [verilator] ({VERILATOR_TOP_SKIP[build]})", flush=True)
