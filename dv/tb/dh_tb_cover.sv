@@ -213,8 +213,8 @@ module dh_tb_cover_cluster
         end else begin
           kept = {!removed[0][1] || !removed[1][1], !removed[0][0] || !removed[1][0]};
         end
-        lo = int'(kept[0] ? start[axis][0] : start[axis][1]);
-        hi = int'(kept[1] ? start[axis][1] : start[axis][0]) + 1;
+        lo = kept[0] ? int'(start[axis][0]) : int'(start[axis][1]);
+        hi = (kept[1] ? int'(start[axis][1]) : int'(start[axis][0])) + 1;
         new_lo = int'(box_lo[axis]);
         new_hi = new_lo + int'(box_width[axis]) - 1;
         top = int'(axis_levels(modulation)) - 1;

@@ -42,9 +42,10 @@ for bit in `doc/algorithm.rst`. `doc/design_review.rst` keeps the review finding
 ## Using it
 
 ```
-make ci        # lint, unit and top-level tests, synthesis lint; the CI command
+make ci        # lint, tests, coverage, synthesis lint, proofs and mutants; the CI command
 make lint      # Verilator -Wall and slang on the 2x2, 4x4 and 8x8 builds
 make test      # all simulations, one line per test and a closing count
+make coverage  # line and branch coverage of rtl/ and the test plan's cover points, from the tests' builds
 make elab      # synthesis lint (no latches, loops, undriven or multiply driven nets)
 make synth     # synthesis of the default build at the slow corner, reports in build/synth/
 make formal    # SymbiYosys proofs (output order, sorter parts)
@@ -77,8 +78,11 @@ The accuracy runs used 19 channel sets of 2,048 vectors per modulation on fixed-
 channels (100 ns RMS delay), with the bit-exact model checking every output beat. They were run on the RTL
 as it stood before the last timing changes, which kept every unit bit-exact to the model, and were not
 repeated after them. They take tens of minutes and run outside CI, as do `make synth` and the
-accuracy targets. CI runs `make ci`: lint, every unit and top-level test, synthesis lint, the proofs and
-the mutant rows of the units listed in `dv/mutants/units.txt`.
+accuracy targets. CI runs `make ci`: lint, every unit and top-level test, coverage, synthesis lint, the
+proofs and the mutant rows of the units listed in `dv/mutants/units.txt`. Lint, synthesis lint and the
+proofs run beside the simulations. Every Verilator build carries coverage counters, so the coverage check
+reads the counts of the tests just run and needs no build of its own. Unit benches are compiled without
+C++ optimization, because compiling took most of each build while their tests run for seconds.
 
 ## Known issues
 
@@ -96,6 +100,8 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
   interval is 0.54 dB.
 - The 8x8 top-level tests run in the team simulator only. Verilator needs far more than the CI budget to
   convert the 8x8 top level (the 8x8 units still run in Verilator).
+- The 2x2 top-level tests run in the team simulator only. Their Verilator build took 17 minutes, and the
+  2x2 unit builds in Verilator count the same RTL lines for coverage.
 - Metric saturation: path metrics saturate at 2^20 - 1 (64 in units of |y|^2). For inputs far outside
   the constellation every PED saturates, the sorter then orders by index alone, and the LLRs carry little
   information. The result is exact to the specification, and the sign invariant holds.
