@@ -99,14 +99,19 @@ Every Verilator build of ``make test`` carries line, branch and user coverage co
 writes its counts to ``build/coverage/data/``. ``make coverage`` merges them with ``verilator_coverage``
 and reports the lines and branches of ``rtl/`` per unit and for the whole design. The target is 90% of
 the lines and 90% of the branches of the whole design. Testbenches, models and the C model are not
-counted. The counts come from every unit bench and from the top level in the builds that run in
-Verilator (4x4 and 2x2). The top-level builds that run only in the team simulator add nothing.
+counted. The counts come from every unit bench and from the top level in the default 4x4 build. The
+top-level builds that run only in the team simulator add nothing.
 
 Code that is left out is listed in ``dv/coverage/exclusions.txt``, one line per file and source pattern
-with its reason. We exclude only code that cannot run in simulation: constant functions that are
-evaluated at elaboration, checks that exist for assertions only, and defaults that no input reaches. A
-pattern that no longer matches any line fails the report, so an exclusion cannot drift onto other code
-after an edit.
+with its reason. We exclude only code that is not logic at run time: constant functions that are
+evaluated at elaboration, index arithmetic and conditions on loop indices and parameters, and checker
+functions that only assertions call. A pattern that no longer matches any line fails the report, so an
+exclusion cannot drift onto other code after an edit.
+
+Note that Verilator never counts a block that ends in ``return``, even when the return is taken. The
+saturating branches of a few functions (the column step's operand clamp, the scaler's saturation, the
+preprocessor's negation, the PED's distance clamp and the estimate's rounding) therefore show as missed
+whether or not a test reaches them. We leave them in the figure rather than exclude real logic.
 
 The plan's cover points are covergroups in ``dv/tb/dh_tb_cover.sv``. The file binds one watcher module
 into each unit that sees a case, so the same points are counted in the unit benches that build that unit
