@@ -73,6 +73,9 @@ Every figure names the make target that measured it. Targets are the requirement
 | Output order, nothing lost or duplicated | proved | unbounded (k-induction, depth 4) at an output buffer of 4 entries | `make formal` |
 | Sorter keeps the K smallest keys | proved | merge node at K = 4 (BMC depth 3), insertion subgroup at K_MAX = 4 (BMC depth 8) | `make formal` |
 | Mutants killed | 30 rows, at most 2 waived | 28 of 29 killed (M16 dropped, line gone), M03 waived as equivalent | `make mutants` |
+| Line and branch coverage of rtl/, whole design after exclusions | 90% each | 99.3% of lines, 98.4% of branches, from the unit benches only (the top level not yet counted) | `make coverage` |
+| Test plan's cover points | every bin hit | 39 of 39 bins of the unit-level points hit; the top-level points (modulation, K, errors, banks, credits, reset) not yet counted | `make coverage` |
+| CI time, `.ci/run` | about 30 min on 8 cores, well inside 120 min on 2 | not measured end to end after the changes (see known issues); on this 8-core machine, shared with other builds, `make ci NPROC=4` hit the one-hour build limit on the top-level and 4x4 tree-layer builds | `.ci/run` |
 
 The accuracy runs used 19 channel sets of 2,048 vectors per modulation on fixed-seed 15-tap Rayleigh
 channels (100 ns RMS delay), with the bit-exact model checking every output beat. They were run on the RTL
@@ -112,10 +115,20 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
 - Mutants: M03 survives and is waived as equivalent by reasoning (dv/mutants/waivers.tsv), not proved by
   eqy, which did not finish in 6 minutes. M16 left the table because its line is gone after the column
   step was restructured, and the later draw that brings the table back to 30 rows has not been made.
-- CI time: the Verilator builds of the larger unit benches (the K_MAX 16 tree layer above all) took over
-  half an hour each on a loaded machine, so a CI run takes well over the ten-minute aim.
+- CI time: the Verilator builds of the tree layer and of the top level take most of a run. With coverage
+  counters the tree layer's conversion takes 27% more CPU time (101 s against 129 s at K_MAX 4), and on a
+  machine shared with other builds (load average 50 to 76 on 8 cores) the top-level and 4x4 tree-layer
+  builds did not finish within the one-hour build limit. The CI time after the changes is therefore not
+  yet measured.
+- Coverage: the figures above come from the unit benches. The top level and the 4x4 tree-layer builds
+  were not counted in the measured run, so the top-level cover points (modulation per stream, K, vector
+  and channel errors, bank swap in flight, credits, reset under traffic) have not been hit in any run and
+  `make coverage` fails until they are.
+- Coverage: Verilator never counts a block that ends in `return`, so the saturating branches of the
+  rotation, column step, scaler, PED and estimate functions show as missed whether or not a test reaches
+  them. The rotation's correction saturation (`corr_q`) and one slice bound of the cluster selector are
+  missed as well.
 - Not run yet: layout (`make pnr` under the OpenROAD flow; only syn/config.mk exists), equivalence of
-  the netlist with the equivalence checker, the gate-level top-level test from X, and the coverage target (90% of lines
-  and branches with the test plan's cover points).
+  the netlist with the equivalence checker, and the gate-level top-level test from X.
 - The channel store has a path of -260 ps from its lookup port to the RAM enable when synthesized alone
   with the port delays of the constraints; inside the design that port is driven by a register.
