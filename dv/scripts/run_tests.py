@@ -27,9 +27,15 @@ VERILATOR_TOP_SKIP = {
 }
 # C++ optimization of the Verilator builds. Compiling takes most of a build (minutes at -O2) while most
 # tests run for seconds, so builds are compiled without optimization. A bench (or bench@build) named
-# here has tests that run long enough to repay -O1.
+# here runs long enough to repay -O1: without optimization the K_MAX 16 sorter tests passed the
+# 300-second limit on a loaded machine, and the 2x2 tree-layer chain took two minutes.
 CXX_OPT_DEFAULT = "-O0"
-CXX_OPT = {}
+CXX_OPT = {
+    "kbest_sorter": "-O1",
+    "kbest_sorter_k7": "-O1",
+    "kbest_sorter_k16": "-O1",
+    "tree_layer": "-O1",
+}
 INCLUDE_DIR = "rtl"
 FAIL_LINE = re.compile(r"%Error|Error:|\bERROR\b|assert\w*\W.*\bfail|\bfail\w*\W.*\bassert", re.IGNORECASE)
 PASS_LINE = re.compile(r"^TEST PASSED", re.MULTILINE)
