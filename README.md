@@ -75,7 +75,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | Mutants killed | 30 rows, at most 2 waived | 28 of 29 killed (M16 dropped, line gone), M03 waived as equivalent | `make mutants` |
 | Line and branch coverage of rtl/, whole design after exclusions | 90% each | 99.3% of lines, 98.4% of branches, from the unit benches only (the top level not yet counted) | `make coverage` |
 | Test plan's cover points | every bin hit | 39 of 39 bins of the unit-level points hit; the top-level points (modulation, K, errors, banks, credits, reset) not yet counted | `make coverage` |
-| CI time, `.ci/run` | about 30 min on 8 cores, well inside 120 min on 2 | not measured end to end after the changes (see known issues); on this 8-core machine, shared with other builds, `make ci NPROC=4` hit the one-hour build limit on the top-level and 4x4 tree-layer builds | `.ci/run` |
+| CI time, `.ci/run` | about 30 min on 8 cores, well inside 120 min on 2 | not measured end to end after the changes: on this 8-core machine, shared with other builds, `make ci NPROC=4` passed the one-hour build limit on the top-level and 4x4 tree-layer builds (see known issues) | `.ci/run` |
 
 The accuracy runs used 19 channel sets of 2,048 vectors per modulation on fixed-seed 15-tap Rayleigh
 channels (100 ns RMS delay), with the bit-exact model checking every output beat. They were run on the RTL
@@ -115,11 +115,16 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
 - Mutants: M03 survives and is waived as equivalent by reasoning (dv/mutants/waivers.tsv), not proved by
   eqy, which did not finish in 6 minutes. M16 left the table because its line is gone after the column
   step was restructured, and the later draw that brings the table back to 30 rows has not been made.
-- CI time: the Verilator builds of the tree layer and of the top level take most of a run. With coverage
-  counters the tree layer's conversion takes 27% more CPU time (101 s against 129 s at K_MAX 4), and on a
-  machine shared with other builds (load average 50 to 76 on 8 cores) the top-level and 4x4 tree-layer
-  builds did not finish within the one-hour build limit. The CI time after the changes is therefore not
-  yet measured.
+- CI time: the Verilator builds of the tree layer, the sorter and the top level take most of a run. Unit
+  benches compile without C++ optimization (the 4x4 channel store took 62 s of CPU against 197 s at -O2),
+  and the 38 unit builds that finished took 65 CPU minutes together. With coverage counters the tree
+  layer's conversion takes 27% more CPU time (129 s against 101 s at K_MAX 4). On this 8-core machine,
+  shared with other builds (load average 30 to 76), `make ci NPROC=4` did not finish: the top-level and
+  4x4 tree-layer builds passed the one-hour build limit and lint took 103 minutes beside the tests. The CI
+  time after the changes is therefore not yet measured.
+- The sorter benches from K_MAX 7 and the tree layer now compile with -O1, after the K_MAX 16 sorter
+  tests passed the 300-second limit without optimization on the loaded machine. That setting has not
+  been run yet.
 - Coverage: the figures above come from the unit benches. The top level and the 4x4 tree-layer builds
   were not counted in the measured run, so the top-level cover points (modulation per stream, K, vector
   and channel errors, bank swap in flight, credits, reset under traffic) have not been hit in any run and
