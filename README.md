@@ -73,7 +73,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | Output order, nothing lost or duplicated | proved | unbounded (k-induction, depth 4) at an output buffer of 4 entries | `make formal` |
 | Sorter keeps the K smallest keys | proved | merge node at K = 4 (BMC depth 3), insertion subgroup at K_MAX = 4 (BMC depth 8) | `make formal` |
 | Mutants killed | 30 rows, at most 2 waived | 28 of 29 killed (M16 dropped, line gone), M03 waived as equivalent | `make mutants` |
-| Line and branch coverage of rtl/, whole design after exclusions | 90% each | 99.3% of lines, 98.4% of branches, from the unit benches only (the top level not yet counted) | `make coverage` |
+| Line and branch coverage of rtl/, whole design after exclusions | 90% each | 99.3% of lines, 98.4% of branches, from the unit benches that finished (not yet the top level, the 4x4 tree layers or the K_MAX 12 and 16 sorters) | `make coverage` |
 | Test plan's cover points | every bin hit | 39 of 39 bins of the unit-level points hit; the top-level points (modulation, K, errors, banks, credits, reset) not yet counted | `make coverage` |
 | CI time, `.ci/run` | about 30 min on 8 cores, well inside 120 min on 2 | not measured end to end after the changes: on this 8-core machine, shared with other builds, `make ci NPROC=4` passed the one-hour build limit on the top-level and 4x4 tree-layer builds (see known issues) | `.ci/run` |
 
@@ -84,8 +84,9 @@ repeated after them. They take tens of minutes and run outside CI, as do `make s
 accuracy targets. CI runs `make ci`: lint, every unit and top-level test, coverage, synthesis lint, the
 proofs and the mutant rows of the units listed in `dv/mutants/units.txt`. Lint, synthesis lint and the
 proofs run beside the simulations. Every Verilator build carries coverage counters, so the coverage check
-reads the counts of the tests just run and needs no build of its own. Unit benches are compiled without
-C++ optimization, because compiling took most of each build while their tests run for seconds.
+reads the counts of the tests just run and needs no build of its own. Most unit benches are compiled
+without C++ optimization, because compiling took most of each build while their tests run for seconds.
+The sorter benches from K_MAX 7 and the tree layer are compiled with -O1.
 
 ## Known issues
 
