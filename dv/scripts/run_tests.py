@@ -20,9 +20,21 @@ DEFAULT_BUILD = "4x4"
 # so its top-level tests run in the team simulator only; the 8x8 units still run in Verilator.
 VERILATOR_TOP_SKIP = {
     "8x8": "Verilator conversion of the 8x8 top level exceeds the CI budget",
+    "2x2": "the 2x2 units run in Verilator, and this top-level build took 17 minutes; the team simulator runs it",
     "4x4_k4": "each extra top-level build costs Verilator minutes of conversion; the team simulator runs it",
     "4x4_k16": "each extra top-level build costs Verilator minutes of conversion; the team simulator runs it",
     "4x4_c9": "each extra top-level build costs Verilator minutes of conversion; the team simulator runs it",
+}
+# C++ optimization of the Verilator builds. Compiling takes most of a build (minutes at -O2) while most
+# tests run for seconds, so builds are compiled without optimization. A bench (or bench@build) named
+# here runs long enough to repay -O1: without optimization the K_MAX 16 sorter tests passed the
+# 300-second limit on a loaded machine, and the 2x2 tree-layer chain took two minutes.
+CXX_OPT_DEFAULT = "-O0"
+CXX_OPT = {
+    "kbest_sorter": "-O1",
+    "kbest_sorter_k7": "-O1",
+    "kbest_sorter_k16": "-O1",
+    "tree_layer": "-O1",
 }
 INCLUDE_DIR = "rtl"
 FAIL_LINE = re.compile(r"%Error|Error:|\bERROR\b|assert\w*\W.*\bfail|\bfail\w*\W.*\bassert", re.IGNORECASE)
@@ -148,6 +160,7 @@ class Runner:
         self.team_run = os.environ.get("TEAM_SIM_RUN", "")
         self.team_dpi = os.environ.get("TEAM_SIM_DPI", "")
         self.team_name = os.environ.get("TEAM_SIM_NAME", "")
+        self.coverage_dir = Path(args.coverage).resolve() if args.coverage else None
 
     def report(self, name, passed, detail):
         with self.lock:
@@ -156,7 +169,8 @@ class Runner:
             print(f"{state} {name}{'  ' + detail if detail else ''}", flush=True)
 
     def run(self, command, log, timeout, cwd=ROOT):
-        """Run a command in its own process group; returns (status, timed_out)."""
+        """Run a command in its own process group; returns (status, timed_out, CPU seconds of it and its
+        children)."""
         with open(log, "w") as handle:
             handle.write("$ " + " ".join(shlex.quote(str(c)) for c in command) + "\n")
             handle.flush()
@@ -168,17 +182,38 @@ class Runner:
                 stderr=subprocess.STDOUT,
                 start_new_session=True,
             )
-            try:
-                return process.wait(timeout=timeout), False
-            except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-                return -1, True
+            deadline = time.monotonic() + timeout
+            pause = 0.01
+            while True:
+                pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+                if pid:
+                    process.returncode = os.waitstatus_to_exitcode(status)
+                    return process.returncode, False, usage.ru_utime + usage.ru_stime
+                if time.monotonic() > deadline:
+                    os.killpg(process.pid, signal.SIGKILL)
+                    process.wait()
+                    return -1, True, 0.0
+                time.sleep(pause)
+                pause = min(0.2, pause * 2)
 
     def define_words(self, defines):
         """Build macros and the project's include folder, for both simulators."""
         words = [f"+define+{name}={value}" if value else f"+define+{name}" for name, value in defines.items()]
         return words + [f"+incdir+{INCLUDE_DIR}"]
+
+    def log_build(self, bench, build, simulator, seconds, cpu, work):
+        """One line per build on the console and in build_times.tsv beside the builds: wall and CPU seconds,
+        and Verilator's own phases."""
+        phases = ""
+        log = work / "build.log"
+        if log.exists():
+            found = re.search(r"Walltime [0-9.]+ s \(([^)]*)\)", log.read_text(errors="replace"))
+            phases = found.group(1) if found else ""
+        with self.lock:
+            print(f"BUILD {bench.name}@{build} [{simulator}] {seconds:.0f} s, CPU {cpu:.0f} s"
+                  f"{'  (' + phases + ')' if phases else ''}", flush=True)
+            with open(self.build_root / "build_times.tsv", "a") as handle:
+                handle.write(f"{bench.name}\t{build}\t{simulator}\t{seconds:.1f}\t{cpu:.1f}\t{phases}\n")
 
     def key_of(self, bench, defines, simulator, extra):
         digest = hashlib.sha256()
@@ -206,22 +241,31 @@ class Runner:
             flags.append(f"-I{source_path.parent}")
         for source in bench.csrc:
             target = work / (Path(source).stem + ".o")
-            status, _ = self.run(["cc", *flags, "-c", ROOT / source, "-o", target], work / "cc.log", 300)
+            status, _, _ = self.run(["cc", *flags, "-c", ROOT / source, "-o", target], work / "cc.log", 300)
             if status != 0:
                 raise RuntimeError(f"C compile of {source} failed, see {work / 'cc.log'}")
             objects.append(target)
         library = work / "libdpi.so"
-        status, _ = self.run(["cc", "-shared", "-o", library, *objects], work / "ld.log", 300)
+        status, _, _ = self.run(["cc", "-shared", "-o", library, *objects], work / "ld.log", 300)
         if status != 0:
             raise RuntimeError(f"DPI library link failed, see {work / 'ld.log'}")
         return objects, library
+
+    def verilator_options(self, bench, build):
+        """Options of a Verilator build; one build serves both the tests and the coverage figure."""
+        level = CXX_OPT.get(f"{bench.name}@{build}", CXX_OPT.get(bench.name, CXX_OPT_DEFAULT))
+        options = ["--timing", "--assert", "-Wno-fatal", "--x-initial", "unique", "--x-assign", "unique"]
+        if self.coverage_dir:
+            options += ["--coverage-line", "--coverage-user"]
+        return options + ["-CFLAGS", level, "-MAKEFLAGS", f"OPT_FAST={level} OPT_SLOW={level} OPT_GLOBAL={level}"]
 
     def compile(self, bench, build, simulator, threads):
         """Build once per (testbench, build, simulator); returns a dict with what a run needs."""
         defines = dict(self.builds[build])
         defines.update(bench.defines)
         work = self.build_root / bench.name / build / simulator
-        key = self.key_of(bench, defines, simulator, self.team_run)
+        options = self.verilator_options(bench, build) if simulator == "verilator" else self.team_run
+        key = self.key_of(bench, defines, simulator, options)
         stamp = work / "stamp"
         info = {"work": work, "defines": defines}
         if simulator == "verilator":
@@ -231,22 +275,19 @@ class Runner:
             if work.exists():
                 shutil.rmtree(work)
             work.mkdir(parents=True)
+            started = time.monotonic()
             objects, _ = self.build_dpi(bench, defines, work)
             command = [
-                "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
-                "--x-initial", "unique", "--x-assign", "unique",
-                "--top-module", bench.top, "-Mdir", work / "obj", "-o", "sim",
-                "-j", str(threads), "-CFLAGS", "-O2" if not bench.is_top else "-O0",
-                # The top level's C++ is several hundred megabytes, which the compiler only gets through
-                # in the CI budget without optimization
-                *(["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"] if bench.is_top else []),
+                "verilator", "--binary", "--top-module", bench.top, "-Mdir", work / "obj", "-o", "sim",
+                "-j", str(threads), *self.verilator_options(bench, build),
                 *self.define_words(defines), "-f", bench.files, *objects,
             ]
-            status, timed_out = self.run(command, work / "build.log", self.args.compile_timeout)
+            status, timed_out, cpu = self.run(command, work / "build.log", self.args.compile_timeout)
             if status != 0 or not info["binary"].exists():
                 raise RuntimeError(
                     f"build {'timed out' if timed_out else 'failed'}, see {work / 'build.log'}"
                 )
+            self.log_build(bench, build, simulator, time.monotonic() - started, cpu, work)
         else:
             if stamp.exists() and stamp.read_text() == key:
                 info["library"] = work / "libdpi.so" if bench.csrc else None
@@ -272,6 +313,11 @@ class Runner:
         log = log_dir / f"{name}.log"
         if simulator == "verilator":
             command = [info["binary"], "+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs]
+            if self.coverage_dir:
+                self.coverage_dir.mkdir(parents=True, exist_ok=True)
+                data = self.coverage_dir / f"{bench.name}__{build}__{name}.dat"
+                data.unlink(missing_ok=True)
+                command.append(f"+verilator+coverage+file+{data}")
         else:
             fields = {
                 "top": bench.top,
@@ -284,13 +330,15 @@ class Runner:
             }
             command = shlex.split(self.team_run.format(**fields))
         started = time.monotonic()
-        status, timed_out = self.run(command, log, self.args.timeout)
+        # The team simulator compiles at every run, so its runs get their own limit
+        timeout = self.args.timeout if simulator == "verilator" else self.args.team_timeout
+        status, timed_out, _ = self.run(command, log, timeout)
         elapsed = time.monotonic() - started
         text = log.read_text(errors="replace")
         body = text.split("\n", 1)[1] if "\n" in text else ""
         problems = []
         if timed_out:
-            problems.append(f"time-out after {self.args.timeout} s")
+            problems.append(f"time-out after {timeout} s")
         elif status != 0:
             problems.append(f"exit status {status}")
         if not PASS_LINE.search(body):
@@ -335,8 +383,14 @@ class Runner:
                         print(f"NOT RUN {label} [verilator] ({VERILATOR_TOP_SKIP[build]})", flush=True)
                         continue
                     plan.setdefault((bench, build, simulator), []).append((name, plusargs))
-        # Top-level builds are the longest, so they start first and get every core
-        plan = dict(sorted(plan.items(), key=lambda item: not item[0][0].is_top))
+        # Longest first: top-level builds (which get every core), team simulator runs, then unit builds by
+        # the size of their sources
+        def cost(item):
+            bench, _, simulator = item[0]
+            size = sum(path.stat().st_size for path in files_of(bench.files) if path.exists())
+            return (not bench.is_top, simulator == "verilator", -size)
+
+        plan = dict(sorted(plan.items(), key=cost))
 
         jobs = self.args.jobs
         threads = max(1, jobs // max(1, min(len(plan), jobs)))
@@ -384,6 +438,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=300, help="wall-clock seconds per test")
+    parser.add_argument("--team-timeout", type=int, default=900, help="wall-clock seconds per team simulator run")
     parser.add_argument("--compile-timeout", type=int, default=3600)
     parser.add_argument("--build-dir", default="build/sim")
     parser.add_argument("--unit-dir", default="dv/unit", help="folder of the unit testbenches")
@@ -393,6 +448,7 @@ def main():
     parser.add_argument("--team-sim", action="store_true", help="also run the top-level tests in the team simulator")
     parser.add_argument("--results", help="write PASS/FAIL lines here")
     parser.add_argument("--no-summary", action="store_true", help="leave out the closing count")
+    parser.add_argument("--coverage", metavar="DIR", help="build with line, branch and user coverage, data to DIR")
     args = parser.parse_args()
     sys.exit(Runner(args).main())
 

@@ -42,9 +42,10 @@ for bit in `doc/algorithm.rst`. `doc/design_review.rst` keeps the review finding
 ## Using it
 
 ```
-make ci        # lint, unit and top-level tests, synthesis lint; the CI command
+make ci        # lint, tests, coverage, synthesis lint, proofs and mutants; the CI command
 make lint      # Verilator -Wall and slang on the 2x2, 4x4 and 8x8 builds
 make test      # all simulations, one line per test and a closing count
+make coverage  # line and branch coverage of rtl/ and the test plan's cover points, from the tests' builds
 make elab      # synthesis lint (no latches, loops, undriven or multiply driven nets)
 make synth     # synthesis of the default build at the slow corner, reports in build/synth/
 make formal    # SymbiYosys proofs (output order, sorter parts)
@@ -72,13 +73,20 @@ Every figure names the make target that measured it. Targets are the requirement
 | Output order, nothing lost or duplicated | proved | unbounded (k-induction, depth 4) at an output buffer of 4 entries | `make formal` |
 | Sorter keeps the K smallest keys | proved | merge node at K = 4 (BMC depth 3), insertion subgroup at K_MAX = 4 (BMC depth 8) | `make formal` |
 | Mutants killed | 30 rows, at most 2 waived | 28 of 29 killed (M16 dropped, line gone), M03 waived as equivalent | `make mutants` |
+| Line and branch coverage of rtl/, whole design after exclusions | 90% each | 99.3% of lines, 98.4% of branches, from the unit benches that finished (not yet the top level, the 4x4 tree layers or the K_MAX 12 and 16 sorters) | `make coverage` |
+| Test plan's cover points | every bin hit | 39 of 39 bins of the unit-level points hit; the top-level points (modulation, K, errors, banks, credits, reset) not yet counted | `make coverage` |
+| CI time, `.ci/run` | about 30 min on 8 cores, well inside 120 min on 2 | not measured end to end after the changes: on this 8-core machine, shared with other builds, `make ci NPROC=4` passed the one-hour build limit on the top-level and 4x4 tree-layer builds (see known issues) | `.ci/run` |
 
 The accuracy runs used 19 channel sets of 2,048 vectors per modulation on fixed-seed 15-tap Rayleigh
 channels (100 ns RMS delay), with the bit-exact model checking every output beat. They were run on the RTL
 as it stood before the last timing changes, which kept every unit bit-exact to the model, and were not
 repeated after them. They take tens of minutes and run outside CI, as do `make synth` and the
-accuracy targets. CI runs `make ci`: lint, every unit and top-level test, synthesis lint, the proofs and
-the mutant rows of the units listed in `dv/mutants/units.txt`.
+accuracy targets. CI runs `make ci`: lint, every unit and top-level test, coverage, synthesis lint, the
+proofs and the mutant rows of the units listed in `dv/mutants/units.txt`. Lint, synthesis lint and the
+proofs run beside the simulations. Every Verilator build carries coverage counters, so the coverage check
+reads the counts of the tests just run and needs no build of its own. Most unit benches are compiled
+without C++ optimization, because compiling took most of each build while their tests run for seconds.
+The sorter benches from K_MAX 7 and the tree layer are compiled with -O1.
 
 ## Known issues
 
@@ -96,6 +104,8 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
   interval is 0.54 dB.
 - The 8x8 top-level tests run in the team simulator only. Verilator needs far more than the CI budget to
   convert the 8x8 top level (the 8x8 units still run in Verilator).
+- The 2x2 top-level tests run in the team simulator only. Their Verilator build took 17 minutes, and the
+  2x2 unit builds in Verilator count the same RTL lines for coverage.
 - Metric saturation: path metrics saturate at 2^20 - 1 (64 in units of |y|^2). For inputs far outside
   the constellation every PED saturates, the sorter then orders by index alone, and the LLRs carry little
   information. The result is exact to the specification, and the sign invariant holds.
@@ -106,10 +116,25 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
 - Mutants: M03 survives and is waived as equivalent by reasoning (dv/mutants/waivers.tsv), not proved by
   eqy, which did not finish in 6 minutes. M16 left the table because its line is gone after the column
   step was restructured, and the later draw that brings the table back to 30 rows has not been made.
-- CI time: the Verilator builds of the larger unit benches (the K_MAX 16 tree layer above all) took over
-  half an hour each on a loaded machine, so a CI run takes well over the ten-minute aim.
+- CI time: the Verilator builds of the tree layer, the sorter and the top level take most of a run. Unit
+  benches compile without C++ optimization (the 4x4 channel store took 62 s of CPU against 197 s at -O2),
+  and the 38 unit builds that finished took 65 CPU minutes together. With coverage counters the tree
+  layer's conversion takes 27% more CPU time (129 s against 101 s at K_MAX 4). On this 8-core machine,
+  shared with other builds (load average 30 to 76), `make ci NPROC=4` did not finish: the top-level and
+  4x4 tree-layer builds passed the one-hour build limit and lint took 103 minutes beside the tests. The CI
+  time after the changes is therefore not yet measured.
+- The sorter benches from K_MAX 7 and the tree layer now compile with -O1, after the K_MAX 16 sorter
+  tests passed the 300-second limit without optimization on the loaded machine. That setting has not
+  been run yet.
+- Coverage: the figures above come from the unit benches. The top level and the 4x4 tree-layer builds
+  were not counted in the measured run, so the top-level cover points (modulation per stream, K, vector
+  and channel errors, bank swap in flight, credits, reset under traffic) have not been hit in any run and
+  `make coverage` fails until they are.
+- Coverage: Verilator never counts a block that ends in `return`, so the saturating branches of the
+  rotation, column step, scaler, PED and estimate functions show as missed whether or not a test reaches
+  them. The rotation's correction saturation (`corr_q`) and one slice bound of the cluster selector are
+  missed as well.
 - Not run yet: layout (`make pnr` under the OpenROAD flow; only syn/config.mk exists), equivalence of
-  the netlist with the equivalence checker, the gate-level top-level test from X, and the coverage target (90% of lines
-  and branches with the test plan's cover points).
+  the netlist with the equivalence checker, and the gate-level top-level test from X.
 - The channel store has a path of -260 ps from its lookup port to the RAM enable when synthesized alone
   with the port delays of the constraints; inside the design that port is driven by a register.
