@@ -14,8 +14,10 @@
 # for rtl/dh_NAME.sv), else of the smallest unit testbench whose file list holds the row's file, else the
 # top-level test default_k12_mixed (all modulations, K = 12, random backpressure).
 #
-# Usage: dv/mutants/draw.sh [--output FILE] [--seed WORD] [--append]
+# Usage: dv/mutants/draw.sh [--output FILE] [--seed WORD] [--append] [--control N] [--data N]
 # The table is drawn once; --append adds rows for lines not yet in it, and nothing is ever redrawn.
+# --control and --data set how many lines of each class a draw adds (15 each by default), so that a
+# later draw can bring the live rows back to 15 of each.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -24,7 +26,8 @@ cd "$root"
 output=dv/mutants/mutants.tsv
 seed=dunhuang
 append=0
-per_class=15
+count_control=15
+count_data=15
 top_test=default_k12_mixed
 # Whole words only: re and im name the halves of complex values here
 CONTROL_WORDS="valid ready state count ptr credit bank last busy start end alloc pending en done full empty
@@ -35,7 +38,9 @@ while [ $# -gt 0 ]; do
     --output) output=$2; shift 2 ;;
     --seed) seed=$2; shift 2 ;;
     --append) append=1; shift ;;
-    *) echo "usage: $0 [--output FILE] [--seed WORD] [--append]" >&2; exit 2 ;;
+    --control) count_control=$2; shift 2 ;;
+    --data) count_data=$2; shift 2 ;;
+    *) echo "usage: $0 [--output FILE] [--seed WORD] [--append] [--control N] [--data N]" >&2; exit 2 ;;
   esac
 done
 
@@ -198,17 +203,22 @@ test_of() {
 next_id=1
 : > "$work/taken.txt"
 if [ -e "$output" ]; then
-  awk -F'\t' 'NR > 1 { print $3 ":" $4 }' "$output" > "$work/taken.txt"
+  # A row's line by number, and by its text in case the line has moved since it was drawn
+  awk -F'\t' 'NR > 1 { t = $6; gsub(/[ \t]+/, " ", t); print $3 ":" $4; print $3 ":" t }' "$output" \
+    > "$work/taken.txt"
   next_id=$(awk -F'\t' 'NR > 1 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$output")
 fi
 
 : > "$work/rows.tsv"
 for class in control data; do
+  per_class=$count_control
+  [ "$class" = control ] || per_class=$count_data
   awk -F'\t' -v class="$class" '$3 == class' "$work/mutable.tsv" \
     | shuf --random-source=<(yes "$seed") \
     | awk -F'\t' -v taken_file="$work/taken.txt" -v limit="$per_class" '
         BEGIN { while ((getline key < taken_file) > 0) taken[key] = 1 }
-        !(($1 ":" $2) in taken) && kept < limit { print; kept++ }' > "$work/$class.tsv"
+        { t = $5; gsub(/[ \t]+/, " ", t) }
+        !(($1 ":" $2) in taken) && !(($1 ":" t) in taken) && kept < limit { print; kept++ }' > "$work/$class.tsv"
   count=$(wc -l < "$work/$class.tsv")
   if [ "$count" -lt "$per_class" ]; then
     echo "ERROR: only $count $class lines can be drawn" >&2
@@ -230,4 +240,4 @@ header=1
 } >> "$output"
 
 echo "$(wc -l < "$work/candidates.tsv") candidate lines, $(wc -l < "$work/mutable.tsv") with a fault," \
-  "$((2 * per_class)) rows written to $output"
+  "$((count_control + count_data)) rows written to $output"

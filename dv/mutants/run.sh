@@ -8,7 +8,8 @@
 # TEAM_SIM_DPI (set by make), because the top level takes too long to build for each mutant otherwise.
 #
 # Usage: dv/mutants/run.sh [--table FILE] [--units FILE] [--jobs N] [--timeout S] [all | ID...]
-#   --units FILE  run only the rows whose unit is listed in FILE (one unit a line)
+#   --units FILE  run only the rows whose unit is listed in FILE (one unit a line); in a run of all rows
+#                 a row of a unit not listed counts as failed
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -66,6 +67,13 @@ awk -F'\t' -v ids="${ids[*]:-}" -v units_file="$units_file" '
   (n == 0 || ($1 in want)) && (!filter_units || ($2 in unit))
 ' "$table" > "$selected"
 
+# Every row of a full run runs: a row of a unit left out of the list counts as failed
+unlisted=$(mktemp)
+trap 'rm -f "$selected" "$unlisted"' EXIT
+if [ ${#ids[@]} -eq 0 ]; then
+  awk 'NR > 1' "$table" | grep -v -x -F -f "$selected" > "$unlisted" || true
+fi
+
 if [ ! -s "$selected" ]; then
   echo "ERROR: no mutant selected"
   exit 1
@@ -117,6 +125,12 @@ run_top() {
 }
 export -f run_top
 
+# A line's text with runs of blanks squeezed to one space and trimmed
+squeeze() {
+  echo "$1" | sed -e 's/[[:space:]][[:space:]]*/ /g' -e 's/^ //' -e 's/ $//'
+}
+export -f squeeze
+
 # One mutant: copy, apply, run its test, classify
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
@@ -126,20 +140,26 @@ run_one() {
   git archive HEAD | tar -xf - -C "$copy"
 
   current=$(sed -n "${line}p" "$copy/$file")
-  if [ "$(echo "$current" | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')" != "$old" ]; then
-    # The line may have moved with later edits: follow its text when it occurs exactly once
-    local matches
-    matches=$(awk -v text="$old" '{ t = $0; sub(/^[ \t]+/, "", t); sub(/[ \t]+$/, "", t); if (t == text) print NR }' \
-      "$copy/$file")
-    if [ "$(echo "$matches" | grep -c .)" != 1 ]; then
+  if [ "$(squeeze "$current")" != "$(squeeze "$old")" ]; then
+    # The line may have moved with later edits: follow its text, compared with runs of blanks squeezed
+    # because reformatting realigns them, when it occurs exactly once
+    local matches count
+    matches=$(MUTANT_TEXT="$(squeeze "$old")" awk '{ t = $0; gsub(/[ \t]+/, " ", t); sub(/^ /, "", t)
+      sub(/ $/, "", t); if (t == ENVIRON["MUTANT_TEXT"]) print NR }' "$copy/$file")
+    count=$(echo "$matches" | grep -c .)
+    if [ "$count" = 0 ]; then
       echo "line-gone" > "$copy/result"
+      return
+    elif [ "$count" != 1 ]; then
+      echo "line-ambiguous" > "$copy/result"
       return
     fi
     line=$matches
     current=$(sed -n "${line}p" "$copy/$file")
   fi
+  echo "$line" > "$copy/line"
   indent=$(echo "$current" | sed 's/[^[:space:]].*//')
-  awk -v target="$line" -v text="$indent$new" 'NR == target { print text; next } { print }' \
+  MUTANT_TEXT="$indent$new" awk -v target="$line" 'NR == target { print ENVIRON["MUTANT_TEXT"]; next } { print }' \
     "$copy/$file" > "$copy/$file.mutant"
   mv "$copy/$file.mutant" "$copy/$file"
 
@@ -168,9 +188,22 @@ run_one() {
   else
     echo "error" > "$copy/result"
   fi
+
+  # A survivor with an equivalence proof (dv/mutants/equivalence/ID.eqy) is checked against the unchanged
+  # RTL, which the proof reads from reference/
+  if [ "$(cat "$copy/result")" = survived ] && [ -f "dv/mutants/equivalence/$id.eqy" ]; then
+    mkdir -p "$copy/reference"
+    git archive HEAD rtl | tar -xf - -C "$copy/reference"
+    if (cd "$copy" && TMPDIR=/tmp timeout "$timeout" eqy -f "$root/dv/mutants/equivalence/$id.eqy" -d equivalence) \
+      > "$copy/equivalence.log" 2>&1 </dev/null; then
+      echo "proved" > "$copy/equivalence"
+    else
+      echo "not proved" > "$copy/equivalence"
+    fi
+  fi
 }
 export -f run_one
-export out timeout TEAM_SIM_RUN TEAM_SIM_DPI
+export out timeout root TEAM_SIM_RUN TEAM_SIM_DPI
 
 if grep -q $'\ttop/' "$selected" && [ -z "${TEAM_SIM_RUN:-}" ]; then
   echo "ERROR: top-level rows need the team simulator's command (TEAM_SIM_RUN, set by make)"
@@ -189,16 +222,21 @@ while IFS=$'\t' read -r id unit file line class old new test; do
 done < "$selected"
 wait
 
-# A waived survivor (dv/mutants/waivers.tsv: id, reason) counts neither way; any other outcome of a waived
-# row still counts
+# A waived survivor (dv/mutants/waivers.tsv: id, reason) whose equivalence proof passed counts neither way;
+# any other outcome of a waived row still counts
 killed=0
 other=0
 waived=0
 printf '%-4s %-14s %-34s %-8s %-12s %s\n' id unit line class result test
 while IFS=$'\t' read -r id unit file line class old new test; do
   result=$(cat "$out/$id/result" 2>/dev/null || echo error)
+  [ ! -f "$out/$id/line" ] || line=$(cat "$out/$id/line")
   if [ "$result" = survived ] && [ -f dv/mutants/waivers.tsv ] && cut -f1 dv/mutants/waivers.tsv | grep -qx "$id"; then
-    result=waived
+    if [ "$(cat "$out/$id/equivalence" 2>/dev/null)" = proved ]; then
+      result=waived
+    else
+      result=survived-unproved
+    fi
   fi
   printf '%-4s %-14s %-34s %-8s %-12s %s\n' "$id" "$unit" "$file:$line" "$class" "$result" "$test"
   case "$result" in
@@ -207,6 +245,10 @@ while IFS=$'\t' read -r id unit file line class old new test; do
     *) other=$((other + 1)) ;;
   esac
 done < "$selected"
+while IFS=$'\t' read -r id unit file line class old new test; do
+  printf '%-4s %-14s %-34s %-8s %-12s %s\n' "$id" "$unit" "$file:$line" "$class" unit-not-listed "$test"
+  other=$((other + 1))
+done < "$unlisted"
 echo "$waived waived survivors (reasons in dv/mutants/waivers.tsv)"
 echo "$killed passed, $other failed"
 [ "$other" -eq 0 ] && [ "$killed" -gt 0 ]
