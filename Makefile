@@ -102,7 +102,7 @@ ci:
 # Proofs, each failing on a failed or undecided property, then the benches that hold the same properties
 # as concurrent assertions, in the team simulator
 FORMAL_TIMEOUT ?= 1800
-FORMAL_SVA_BENCHES ?= order_sva
+FORMAL_SVA_BENCHES ?= order_sva sorter_sva
 
 formal:
 	@command -v sby >/dev/null || { echo "ERROR: sby not found"; echo "0 passed, 1 failed"; exit 1; }

@@ -14,6 +14,9 @@
 `ifndef DH_OUT_DEPTH
 `define DH_OUT_DEPTH 32
 `endif
+`ifndef DH_MET_W
+`define DH_MET_W 20
+`endif
 
 package dh_pkg;
 
@@ -67,7 +70,7 @@ package dh_pkg;
   parameter int unsigned RHO_W = 22;
   parameter int unsigned RHOG_W = 24;
   parameter int unsigned WT_W = 24;
-  parameter int unsigned MET_W = 20;
+  parameter int unsigned MET_W = `DH_MET_W;
   parameter int unsigned SYM_W = 5;
   parameter int unsigned CORR_W = 20;
   parameter int unsigned THR_W = 16;

@@ -1,0 +1,2 @@
+// The sorter size of the proof
++define+DH_K_MAX=4
