@@ -44,18 +44,48 @@ module dh_sorter_harness
   localparam int unsigned PAIR_W = $clog2(MAX_PAIRS + 1);
   localparam int unsigned RANKS = LANES * MAX_PAIRS;
 
+  localparam int unsigned GROUPS = N_CHILD;
+  localparam int unsigned HALF = GROUPS / 2;
+
   typedef struct packed {
     logic [COUNT_W-1:0] ahead;
     logic               seen;
   } watch_count_t;
 
+  // Keys of one vector counted per subgroup, so that each list of the sorter has counts to match
   typedef struct packed {
-    logic [SLOT_W-1:0]                slot;
-    logic [KREG_W-1:0]                k;
-    logic [COUNT_W-1:0]               total;
-    watch_count_t [WATCHES-1:0]       watch;
-    dh_key_t [WATCHES-1:0]            key;
+    logic [COUNT_W-1:0]         total;
+    watch_count_t [WATCHES-1:0] watch;
+  } counts_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0]           slot;
+    logic [KREG_W-1:0]           k;
+    counts_t [GROUPS-1:0]        groups;
+    dh_key_t [WATCHES-1:0]       key;
   } expect_t;
+
+  // Child slot of each subgroup in the interleaved mapping of the algorithm specification
+  function automatic int unsigned group_slot(input int unsigned g);
+    return (g < HALF) ? 2 * g : 2 * (g - HALF) + 1;
+  endfunction
+
+  // Counts of the subgroups first .. first + count - 1
+  function automatic counts_t counts_sum(input counts_t [GROUPS-1:0] groups, input int unsigned first,
+                                         input int unsigned count);
+    counts_t sum;
+    sum = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (g >= first && g < first + count) begin
+        sum.total = sum.total + groups[g].total;
+        for (int w = 0; w < WATCHES; w++) begin
+          sum.watch[w].ahead = sum.watch[w].ahead + groups[g].watch[w].ahead;
+          sum.watch[w].seen  = sum.watch[w].seen || groups[g].watch[w].seen;
+        end
+      end
+    end
+    return sum;
+  endfunction
 
   // Strictly before in key order, both keys valid
   function automatic logic key_less(input dh_key_t x, input dh_key_t y);
@@ -145,51 +175,33 @@ module dh_sorter_harness
   // ---------------------------------------------------------------------------------------------
   // Reference counts
 
-  logic    [COUNT_W-1:0]               pair_total;
-  watch_count_t [WATCHES-1:0]          pair_watch;
-  logic    [COUNT_W-1:0]               total_q;
-  watch_count_t [WATCHES-1:0]          watch_count_q;
-  expect_t                             finished;
+  counts_t [GROUPS-1:0] group_sum;
+  counts_t [GROUPS-1:0] group_acc_q;
+  expect_t              finished;
 
   always_comb begin
-    pair_total = '0;
-    for (int l = 0; l < LANES; l++) begin
-      for (int s = 0; s < N_CHILD; s++) begin
-        pair_total = pair_total + COUNT_W'(in_keys[l][s].valid);
-      end
-    end
-    for (int w = 0; w < WATCHES; w++) begin
-      pair_watch[w] = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      group_sum[g] = in_first ? '0 : group_acc_q[g];
       for (int l = 0; l < LANES; l++) begin
-        for (int s = 0; s < N_CHILD; s++) begin
-          if (in_keys[l][s].valid && key_less(in_keys[l][s], watch[w])) begin
-            pair_watch[w].ahead = pair_watch[w].ahead + 1'b1;
+        if (in_keys[l][group_slot(g)].valid) begin
+          group_sum[g].total = group_sum[g].total + 1'b1;
+          for (int w = 0; w < WATCHES; w++) begin
+            if (key_less(in_keys[l][group_slot(g)], watch[w])) begin
+              group_sum[g].watch[w].ahead = group_sum[g].watch[w].ahead + 1'b1;
+            end
+            if (key_same(in_keys[l][group_slot(g)], watch[w])) group_sum[g].watch[w].seen = 1'b1;
           end
-          if (in_keys[l][s].valid && key_same(in_keys[l][s], watch[w])) pair_watch[w].seen = 1'b1;
         end
       end
     end
-  end
-
-  always_comb begin
-    finished.slot  = in_slot;
-    finished.k     = in_k;
-    finished.total = (in_first ? '0 : total_q) + pair_total;
-    for (int w = 0; w < WATCHES; w++) begin
-      finished.watch[w].ahead = (in_first ? '0 : watch_count_q[w].ahead) + pair_watch[w].ahead;
-      finished.watch[w].seen  = (!in_first && watch_count_q[w].seen) || pair_watch[w].seen;
-      finished.key[w]         = watch[w];
-    end
+    finished.slot   = in_slot;
+    finished.k      = in_k;
+    finished.groups = group_sum;
+    finished.key    = watch;
   end
 
   always_ff @(posedge clk_i) begin
-    if (in_valid) begin
-      total_q <= finished.total;
-      for (int w = 0; w < WATCHES; w++) begin
-        watch_count_q[w].ahead <= finished.watch[w].ahead;
-        watch_count_q[w].seen  <= finished.watch[w].seen;
-      end
-    end
+    if (in_valid) group_acc_q <= group_sum;
   end
 
   // Expected lists, LATENCY cycles after their last pair
@@ -236,20 +248,22 @@ module dh_sorter_harness
   // ---------------------------------------------------------------------------------------------
   // Checks on the list that leaves
 
-  logic                    due_valid;
-  expect_t                 due;
-  logic [COUNT_W-1:0]      list_length;
-  logic                    length_ok;
-  logic                    order_ok;
-  logic [WATCHES-1:0]      watch_ok;
+  logic               due_valid;
+  expect_t            due;
+  counts_t            due_counts;
+  logic [COUNT_W-1:0] list_length;
+  logic               length_ok;
+  logic               order_ok;
+  logic [WATCHES-1:0] watch_ok;
 
-  assign due_valid = expect_valid_q[LATENCY-1];
-  assign due = expect_q[LATENCY-1];
+  assign due_valid  = expect_valid_q[LATENCY-1];
+  assign due        = expect_q[LATENCY-1];
+  assign due_counts = counts_sum(due.groups, 0, GROUPS);
 
   always_comb begin
     logic [COUNT_W-1:0] limit;
     limit = (32'(due.k) < K_MAX) ? COUNT_W'(due.k) : COUNT_W'(K_MAX);
-    list_length = (due.total < limit) ? due.total : limit;
+    list_length = (due_counts.total < limit) ? due_counts.total : limit;
     length_ok = 1'b1;
     order_ok  = 1'b1;
     for (int m = 0; m < K_MAX; m++) begin
@@ -258,9 +272,10 @@ module dh_sorter_harness
     end
     for (int w = 0; w < WATCHES; w++) begin
       watch_ok[w] = 1'b1;
-      if (due.watch[w].seen && due.watch[w].ahead < list_length) begin
+      if (due_counts.watch[w].seen && due_counts.watch[w].ahead < list_length) begin
         for (int m = 0; m < K_MAX; m++) begin
-          if (32'(due.watch[w].ahead) == m && !(out_keys[m].valid && key_same(out_keys[m], due.key[w]))) begin
+          if (32'(due_counts.watch[w].ahead) == m && !(out_keys[m].valid && key_same(out_keys[m], due.key[w])))
+          begin
             watch_ok[w] = 1'b0;
           end
         end
@@ -308,33 +323,7 @@ module dh_sorter_harness
   // the output property and then helps the later steps. They follow the interleaved subgroup mapping
   // and the merge schedule, so a change of schedule needs them changed too.
   if (!ROOT) begin : g_schedule
-    localparam int unsigned GROUPS = N_CHILD;
-    localparam int unsigned HALF = GROUPS / 2;
     localparam dh_key_t INVALID_KEY = '{valid: 1'b0, metric: '1, index: '1};
-
-    typedef struct packed {
-      logic [COUNT_W-1:0] total;
-      logic [COUNT_W-1:0] ahead;
-      logic               seen;
-    } scope_t;
-
-    function automatic int unsigned group_slot(input int unsigned g);
-      return (g < HALF) ? 2 * g : 2 * (g - HALF) + 1;
-    endfunction
-
-    function automatic scope_t scope_sum(input scope_t [GROUPS-1:0] groups, input int unsigned first,
-                                         input int unsigned count);
-      scope_t sum;
-      sum = '0;
-      for (int g = 0; g < GROUPS; g++) begin
-        if (g >= first && g < first + count) begin
-          sum.total = sum.total + groups[g].total;
-          sum.ahead = sum.ahead + groups[g].ahead;
-          sum.seen  = sum.seen || groups[g].seen;
-        end
-      end
-      return sum;
-    endfunction
 
     // Child slots of the subgroups first .. first + count - 1
     function automatic logic [N_CHILD-1:0] slots_of(input int unsigned first, input int unsigned count);
@@ -346,47 +335,37 @@ module dh_sorter_harness
       return slots;
     endfunction
 
-    // Sorted, normalized, min(K_MAX, count) long, keys only from the scope's slots, and the watched key
-    // at its rank
-    function automatic logic list_holds(input dh_key_t [K_MAX-1:0] list, input scope_t scope,
+    // Sorted, normalized, min(K_MAX, count) long, keys only from the scope's slots, the first watched
+    // key at its rank, and as many keys ahead of it as the scope has up to the length. The last clause
+    // keeps the claim inductive through a merge, since it holds for only one watched key.
+    function automatic logic list_holds(input dh_key_t [K_MAX-1:0] list, input counts_t scope,
                                         input logic [N_CHILD-1:0] slots, input dh_key_t key);
       logic               ok;
       logic [COUNT_W-1:0] length;
+      logic [COUNT_W-1:0] less;
       length = (scope.total < COUNT_W'(K_MAX)) ? scope.total : COUNT_W'(K_MAX);
+      less = '0;
       ok = 1'b1;
       for (int m = 0; m < K_MAX; m++) begin
+        if (list[m].valid && key_less(list[m], key)) less = less + 1'b1;
         if (list[m].valid != (m < 32'(length))) ok = 1'b0;
         if (list[m].valid && !slots[list[m].index[SLOT16_W-1:0]]) ok = 1'b0;
         if (!list[m].valid && list[m] != INVALID_KEY) ok = 1'b0;
         if (m > 0 && list[m].valid && !key_less(list[m-1], list[m])) ok = 1'b0;
-        if (scope.seen && 32'(scope.ahead) == m && !(list[m].valid && key_same(list[m], key))) ok = 1'b0;
+        if (scope.watch[0].seen && 32'(scope.watch[0].ahead) == m &&
+            !(list[m].valid && key_same(list[m], key))) begin
+          ok = 1'b0;
+        end
       end
+      if (less != ((scope.watch[0].ahead < length) ? scope.watch[0].ahead : length)) ok = 1'b0;
       return ok;
     endfunction
 
-    scope_t [GROUPS-1:0]              group_sum;
-    scope_t [GROUPS-1:0]              group_acc_q;
-    scope_t [LATENCY-1:0][GROUPS-1:0] group_pipe_q;
-
-    always_comb begin
-      for (int g = 0; g < GROUPS; g++) begin
-        group_sum[g] = in_first ? '0 : group_acc_q[g];
-        for (int l = 0; l < LANES; l++) begin
-          if (in_keys[l][group_slot(g)].valid) begin
-            group_sum[g].total = group_sum[g].total + 1'b1;
-            if (key_less(in_keys[l][group_slot(g)], watch[0])) begin
-              group_sum[g].ahead = group_sum[g].ahead + 1'b1;
-            end
-            if (key_same(in_keys[l][group_slot(g)], watch[0])) group_sum[g].seen = 1'b1;
-          end
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (in_valid) group_acc_q <= group_sum;
-      group_pipe_q <= {group_pipe_q[LATENCY-2:0], group_sum};
-    end
+    function automatic logic stage_holds(input dh_key_t [K_MAX-1:0] list, input int unsigned stage,
+                                         input int unsigned first, input int unsigned count);
+      return list_holds(list, counts_sum(expect_q[stage].groups, first, count), slots_of(first, count),
+                        expect_q[stage].key[0]);
+    endfunction
 
     logic [GROUPS-1:0] subgroups_ok;
     logic [  HALF-1:0] loaded_ok;
@@ -401,35 +380,23 @@ module dh_sorter_harness
 
     always_comb begin
       for (int g = 0; g < GROUPS; g++) begin
-        subgroups_ok[g] = list_holds(u_sorter.g_folded.group_list[g], group_pipe_q[1][g], slots_of(g, 1),
-                                     expect_q[1].key[0]);
+        subgroups_ok[g] = stage_holds(u_sorter.g_folded.group_list[g], 1, g, 1);
       end
       for (int g = 0; g < HALF; g++) begin
-        loaded_ok[g] = list_holds(u_sorter.g_folded.group_list[g], group_pipe_q[2][g+HALF],
-                                  slots_of(g + HALF, 1), expect_q[2].key[0]);
+        loaded_ok[g] = stage_holds(u_sorter.g_folded.group_list[g], 2, g + HALF, 1);
       end
       for (int n = 0; n < 4; n++) begin
-        level1_first_ok[n] = list_holds(u_sorter.g_folded.level1[n], scope_sum(group_pipe_q[2], 2 * n, 2),
-                                        slots_of(2 * n, 2), expect_q[2].key[0]);
-        level1_second_ok[n] = list_holds(u_sorter.g_folded.level1[n],
-                                         scope_sum(group_pipe_q[3], HALF + 2 * n, 2),
-                                         slots_of(HALF + 2 * n, 2), expect_q[3].key[0]);
+        level1_first_ok[n]  = stage_holds(u_sorter.g_folded.level1[n], 2, 2 * n, 2);
+        level1_second_ok[n] = stage_holds(u_sorter.g_folded.level1[n], 3, HALF + 2 * n, 2);
       end
       for (int n = 0; n < 2; n++) begin
-        level2_first_ok[n] = list_holds(u_sorter.g_folded.level2[n], scope_sum(group_pipe_q[3], 4 * n, 4),
-                                        slots_of(4 * n, 4), expect_q[3].key[0]);
-        level2_second_ok[n] = list_holds(u_sorter.g_folded.level2[n],
-                                         scope_sum(group_pipe_q[4], HALF + 4 * n, 4),
-                                         slots_of(HALF + 4 * n, 4), expect_q[4].key[0]);
+        level2_first_ok[n]  = stage_holds(u_sorter.g_folded.level2[n], 3, 4 * n, 4);
+        level2_second_ok[n] = stage_holds(u_sorter.g_folded.level2[n], 4, HALF + 4 * n, 4);
       end
-      level3_first_ok = list_holds(u_sorter.g_folded.level3, scope_sum(group_pipe_q[4], 0, HALF),
-                                   slots_of(0, HALF), expect_q[4].key[0]);
-      level3_second_ok = list_holds(u_sorter.g_folded.level3, scope_sum(group_pipe_q[5], HALF, HALF),
-                                    slots_of(HALF, HALF), expect_q[5].key[0]);
-      level3_held_ok = list_holds(u_sorter.g_folded.level3_prev_q, scope_sum(group_pipe_q[5], 0, HALF),
-                                  slots_of(0, HALF), expect_q[5].key[0]);
-      final_ok = list_holds(u_sorter.final_keys, scope_sum(group_pipe_q[6], 0, GROUPS), slots_of(0, GROUPS),
-                            expect_q[6].key[0]);
+      level3_first_ok  = stage_holds(u_sorter.g_folded.level3, 4, 0, HALF);
+      level3_second_ok = stage_holds(u_sorter.g_folded.level3, 5, HALF, HALF);
+      level3_held_ok   = stage_holds(u_sorter.g_folded.level3_prev_q, 5, 0, HALF);
+      final_ok         = stage_holds(u_sorter.final_keys, 6, 0, GROUPS);
     end
 
     logic [4:0] stage_ok;
@@ -445,20 +412,11 @@ module dh_sorter_harness
 
     always_comb begin
       if (started_q && rst_ni) begin
-        // The sorter's vector pipeline runs with the harness's, and the per-subgroup counts add up to
-        // the vector's
+        // The sorter's vector pipeline runs with the harness's
         assert (u_sorter.stage_q == expect_valid_q);
-        assert (!open_q || (total_q == scope_sum(group_acc_q, 0, GROUPS).total));
-        assert (!open_q || (watch_count_q[0].ahead == scope_sum(group_acc_q, 0, GROUPS).ahead));
-        assert (!open_q || (watch_count_q[0].seen == scope_sum(group_acc_q, 0, GROUPS).seen));
         for (int i = 0; i < LATENCY; i++) begin
-          assert (u_sorter.slot_q[i] == expect_q[i].slot);
-          assert (u_sorter.k_q[i] == expect_q[i].k);
-          assert (!expect_valid_q[i] || (expect_q[i].total == scope_sum(group_pipe_q[i], 0, GROUPS).total));
-          assert (!expect_valid_q[i] ||
-                  (expect_q[i].watch[0].ahead == scope_sum(group_pipe_q[i], 0, GROUPS).ahead));
-          assert (!expect_valid_q[i] ||
-                  (expect_q[i].watch[0].seen == scope_sum(group_pipe_q[i], 0, GROUPS).seen));
+          assert (!expect_valid_q[i] || (u_sorter.slot_q[i] == expect_q[i].slot));
+          assert (!expect_valid_q[i] || (u_sorter.k_q[i] == expect_q[i].k));
         end
         for (int stage = 0; stage < 5; stage++) begin
           if (stage >= FIRST_STAGE && stage <= LAST_STAGE) assert (stage_ok[stage]);
@@ -514,7 +472,7 @@ module dh_sorter_harness
     else begin
       failures++;
       $error("%m: key %0d/%0d of rank %0d missing from its position", due.key[w].metric,
-             due.key[w].index, due.watch[w].ahead);
+             due.key[w].index, due_counts.watch[w].ahead);
     end
   end
 
