@@ -20,23 +20,25 @@ module dh_sorter_harness
     // before FIRST_STAGE is assumed, and its lists are cut from their logic by the proof script.
     parameter  int unsigned FIRST_STAGE     = 0,
     parameter  int unsigned LAST_STAGE      = 5,
+    // Subgroups whose lists stage 0 checks: LIST_PAIR and LIST_PAIR + 8, or all of them past 7
+    parameter  int unsigned LIST_PAIR       = 8,
     localparam int unsigned LANES           = ROOT ? 1 : 2
 ) (
-    input  logic                              clk_i,
+    input  logic                               clk_i,
     // Only the assertions' disable condition samples the reset on the clock
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                              rst_ni,
+    input  logic                               rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                              valid_i,
-    input  logic                              last_i,
-    input  logic    [       SLOT_W-1:0]       slot_i,
-    input  logic    [       KREG_W-1:0]       k_i,
-    input  logic    [        LANES-1:0][RANK_W-1:0] rank_i,
-    input  dh_key_t [        LANES-1:0][N_CHILD-1:0] keys_i,
+    input  logic                               valid_i,
+    input  logic                               last_i,
+    input  logic    [ SLOT_W-1:0]              slot_i,
+    input  logic    [ KREG_W-1:0]              k_i,
+    input  logic    [  LANES-1:0][ RANK_W-1:0] rank_i,
+    input  dh_key_t [  LANES-1:0][N_CHILD-1:0] keys_i,
     // Sampled with a vector's first pair
-    input  dh_key_t [      WATCHES-1:0]       watch_i,
-    output logic                              accept_o,
-    output logic                              out_valid_o
+    input  dh_key_t [WATCHES-1:0]              watch_i,
+    output logic                               accept_o,
+    output logic                               out_valid_o
 );
 
   localparam int unsigned KEYS = LANES * N_CHILD;
@@ -59,10 +61,10 @@ module dh_sorter_harness
   } counts_t;
 
   typedef struct packed {
-    logic [SLOT_W-1:0]           slot;
-    logic [KREG_W-1:0]           k;
-    counts_t [GROUPS-1:0]        groups;
-    dh_key_t [WATCHES-1:0]       key;
+    logic [SLOT_W-1:0]     slot;
+    logic [KREG_W-1:0]     k;
+    counts_t [GROUPS-1:0]  groups;
+    dh_key_t [WATCHES-1:0] key;
   } expect_t;
 
   // Child slot of each subgroup in the interleaved mapping of the algorithm specification
@@ -99,21 +101,21 @@ module dh_sorter_harness
   // ---------------------------------------------------------------------------------------------
   // Traffic shaping
 
-  logic                                open_q;
-  logic [PAIR_W-1:0]                   pairs_q;
-  logic                                idle_q;
-  logic [SLOT_W-1:0]                   slot_q;
-  logic [KREG_W-1:0]                   k_q;
-  logic [RANKS-1:0][RANK_W-1:0]        ranks_q;
-  dh_key_t [WATCHES-1:0]               watch_q;
+  logic                               open_q;
+  logic    [ PAIR_W-1:0]              pairs_q;
+  logic                               idle_q;
+  logic    [ SLOT_W-1:0]              slot_q;
+  logic    [ KREG_W-1:0]              k_q;
+  logic    [  RANKS-1:0][ RANK_W-1:0] ranks_q;
+  dh_key_t [WATCHES-1:0]              watch_q;
 
-  logic                                in_valid;
-  logic                                in_first;
-  logic                                in_last;
-  logic [SLOT_W-1:0]                   in_slot;
-  logic [KREG_W-1:0]                   in_k;
-  dh_key_t [LANES-1:0][N_CHILD-1:0]    in_keys;
-  dh_key_t [WATCHES-1:0]               watch;
+  logic                               in_valid;
+  logic                               in_first;
+  logic                               in_last;
+  logic    [ SLOT_W-1:0]              in_slot;
+  logic    [ KREG_W-1:0]              in_k;
+  dh_key_t [  LANES-1:0][N_CHILD-1:0] in_keys;
+  dh_key_t [WATCHES-1:0]              watch;
 
   always_comb begin
     in_valid = rst_ni && valid_i && !(IDLE_AFTER_LAST && idle_q);
@@ -223,9 +225,9 @@ module dh_sorter_harness
   // ---------------------------------------------------------------------------------------------
   // Sorter
 
-  logic                  out_valid;
-  logic    [SLOT_W-1:0]  out_slot;
-  dh_key_t [ K_MAX-1:0]  out_keys;
+  logic                 out_valid;
+  logic    [SLOT_W-1:0] out_slot;
+  dh_key_t [ K_MAX-1:0] out_keys;
 
   dh_kbest_sorter #(
       .ROOT(ROOT)
@@ -248,13 +250,13 @@ module dh_sorter_harness
   // ---------------------------------------------------------------------------------------------
   // Checks on the list that leaves
 
-  logic               due_valid;
-  expect_t            due;
-  counts_t            due_counts;
-  logic [COUNT_W-1:0] list_length;
-  logic               length_ok;
-  logic               order_ok;
-  logic [WATCHES-1:0] watch_ok;
+  logic                  due_valid;
+  expect_t               due;
+  counts_t               due_counts;
+  logic    [COUNT_W-1:0] list_length;
+  logic                  length_ok;
+  logic                  order_ok;
+  logic    [WATCHES-1:0] watch_ok;
 
   assign due_valid  = expect_valid_q[LATENCY-1];
   assign due        = expect_q[LATENCY-1];
@@ -265,7 +267,7 @@ module dh_sorter_harness
     limit = (32'(due.k) < K_MAX) ? COUNT_W'(due.k) : COUNT_W'(K_MAX);
     list_length = (due_counts.total < limit) ? due_counts.total : limit;
     length_ok = 1'b1;
-    order_ok  = 1'b1;
+    order_ok = 1'b1;
     for (int m = 0; m < K_MAX; m++) begin
       if (out_keys[m].valid != (m < 32'(list_length))) length_ok = 1'b0;
       if (m > 0 && out_keys[m].valid && !key_less(out_keys[m-1], out_keys[m])) order_ok = 1'b0;
@@ -274,8 +276,9 @@ module dh_sorter_harness
       watch_ok[w] = 1'b1;
       if (due_counts.watch[w].seen && due_counts.watch[w].ahead < list_length) begin
         for (int m = 0; m < K_MAX; m++) begin
-          if (32'(due_counts.watch[w].ahead) == m && !(out_keys[m].valid && key_same(out_keys[m], due.key[w])))
-          begin
+          if (32'(due_counts.watch[w].ahead) == m && !(out_keys[m].valid && key_same(
+                  out_keys[m], due.key[w]
+              ))) begin
             watch_ok[w] = 1'b0;
           end
         end
@@ -352,8 +355,9 @@ module dh_sorter_harness
         if (list[m].valid && !slots[list[m].index[SLOT16_W-1:0]]) ok = 1'b0;
         if (!list[m].valid && list[m] != INVALID_KEY) ok = 1'b0;
         if (m > 0 && list[m].valid && !key_less(list[m-1], list[m])) ok = 1'b0;
-        if (scope.watch[0].seen && 32'(scope.watch[0].ahead) == m &&
-            !(list[m].valid && key_same(list[m], key))) begin
+        if (scope.watch[0].seen && 32'(scope.watch[0].ahead) == m && !(list[m].valid && key_same(
+                list[m], key
+            ))) begin
           ok = 1'b0;
         end
       end
@@ -361,10 +365,25 @@ module dh_sorter_harness
       return ok;
     endfunction
 
+    function automatic logic counts_possible(input counts_t counts, input int unsigned g, input dh_key_t key,
+                                             input int unsigned pairs);
+      return (32'(counts.total) <= LANES * pairs) &&
+          (32'(counts.watch[0].ahead) + 32'(counts.watch[0].seen) <= 32'(counts.total)) &&
+          (!counts.watch[0].seen || (32'(key.index[SLOT16_W-1:0]) == group_slot(g)));
+    endfunction
+
     function automatic logic stage_holds(input dh_key_t [K_MAX-1:0] list, input int unsigned stage,
                                          input int unsigned first, input int unsigned count);
-      return list_holds(list, counts_sum(expect_q[stage].groups, first, count), slots_of(first, count),
-                        expect_q[stage].key[0]);
+      return list_holds(
+          list,
+          counts_sum(
+              expect_q[stage].groups, first, count
+          ),
+          slots_of(
+              first, count
+          ),
+          expect_q[stage].key[0]
+      );
     endfunction
 
     logic [GROUPS-1:0] subgroups_ok;
@@ -401,7 +420,19 @@ module dh_sorter_harness
 
     logic [4:0] stage_ok;
 
-    assign stage_ok[0] = (!expect_valid_q[1] || (&subgroups_ok)) && (!expect_valid_q[2] || (&loaded_ok));
+    logic [GROUPS-1:0] checked_groups;
+
+    always_comb begin
+      checked_groups = '1;
+      if (LIST_PAIR < HALF) begin
+        checked_groups = '0;
+        checked_groups[LIST_PAIR] = 1'b1;
+        checked_groups[LIST_PAIR+HALF] = 1'b1;
+      end
+    end
+
+    assign stage_ok[0] = (!expect_valid_q[1] || (&(subgroups_ok | ~checked_groups))) &&
+        (!expect_valid_q[2] || (&(loaded_ok | ~checked_groups[HALF-1:0])));
     assign stage_ok[1] = (!expect_valid_q[2] || (&level1_first_ok)) &&
         (!expect_valid_q[3] || (&level1_second_ok));
     assign stage_ok[2] = (!expect_valid_q[3] || (&level2_first_ok)) &&
@@ -417,6 +448,15 @@ module dh_sorter_harness
         for (int i = 0; i < LATENCY; i++) begin
           assert (!expect_valid_q[i] || (u_sorter.slot_q[i] == expect_q[i].slot));
           assert (!expect_valid_q[i] || (u_sorter.k_q[i] == expect_q[i].k));
+        end
+        // Counts that keys can give: at most a key per lane and pair, the watched key behind its count,
+        // and seen only in its subgroup
+        for (int g = 0; g < GROUPS; g++) begin
+          assert (!open_q || counts_possible(group_acc_q[g], g, watch_q[0], 32'(pairs_q)));
+          for (int i = 0; i < LATENCY; i++) begin
+            assert (!expect_valid_q[i] ||
+                    counts_possible(expect_q[i].groups[g], g, expect_q[i].key[0], MAX_PAIRS));
+          end
         end
         for (int stage = 0; stage < 5; stage++) begin
           if (stage >= FIRST_STAGE && stage <= LAST_STAGE) assert (stage_ok[stage]);
@@ -471,8 +511,8 @@ module dh_sorter_harness
     assert property (@(posedge clk_i) disable iff (!rst_ni) due_valid |-> watch_ok[w])
     else begin
       failures++;
-      $error("%m: key %0d/%0d of rank %0d missing from its position", due.key[w].metric,
-             due.key[w].index, due_counts.watch[w].ahead);
+      $error("%m: key %0d/%0d of rank %0d missing from its position", due.key[w].metric, due.key[w].index,
+             due_counts.watch[w].ahead);
     end
   end
 
