@@ -227,8 +227,13 @@ void dh_preproc(const dh_cplx_t h_in[DH_N_ANT][DH_N_ANT], int64_t nvar_in, dh_re
         num.re -= p.re;
         num.im -= p.im;
       }
-      roff[i][j].re = mul_rnd_sat(num.re, rec->inv_r[i], 28, 20);
-      roff[i][j].im = mul_rnd_sat(num.im, rec->inv_r[i], 28, 20);
+      if (floored) {
+        roff[i][j].re = 0;
+        roff[i][j].im = 0;
+      } else {
+        roff[i][j].re = mul_rnd_sat(num.re, rec->inv_r[i], 28, 20);
+        roff[i][j].im = mul_rnd_sat(num.im, rec->inv_r[i], 28, 20);
+      }
       rec->r_off[tri_index(i, j)] = roff[i][j];
     }
 

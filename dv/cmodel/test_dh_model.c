@@ -569,6 +569,51 @@ static void test_preproc(void) {
     check_cplx("equal columns q1 row 1", rec.qh[1][1], 0, 0);
   }
 
+  /* rank one without noise, every column (2048, 8) on rows 0 and 1. bexp is 3, so the Gram entries are
+     all g = 16384^2 + 64^2, row 0 gives r_diag = isqrt(g) = 16384, inv_r = 16384 and r_off = rnd(g / 16384)
+     = 16384, and every later row keeps the residue g - 16384^2 = 4096 below the floor. That residue would
+     give r_off(1,j) = 32 if the floored row kept its r_off */
+  memset(h, 0, sizeof(h));
+  for (i = 0; i < DH_N_ANT; i++) {
+    h[i][0] = cplx(2048, 0);
+    h[i][1] = cplx(8, 0);
+  }
+  {
+    int64_t scaled0 = 2048 << 3, scaled1 = 8 << 3;
+    int64_t g = scaled0 * scaled0 + scaled1 * scaled1;
+    int64_t root = 0, inv, roff0, residue;
+    int j;
+    while ((root + 1) * (root + 1) <= g) {
+      root++;
+    }
+    inv = ((int64_t)1 << 28) / root;
+    roff0 = (g * inv + ((int64_t)1 << 27)) >> 28;
+    residue = g - roff0 * roff0;
+    check("rank one root", root, 16384);
+    check("rank one residue floored", residue > 0 && residue < DH_FLOOR2, 1);
+    check("rank one residue r_off", (residue * ((int64_t)1 << 21) + ((int64_t)1 << 27)) >> 28, 32);
+    dh_preproc((const dh_cplx_t(*)[DH_N_ANT])h, 0, &rec);
+    check("rank one bexp", rec.bexp, 3);
+    check("rank one r_diag 0", rec.r_diag[0], root);
+    check("rank one inv_r 0", rec.inv_r[0], inv);
+    for (i = 0; i < DH_N_ANT; i++) {
+      check("rank one perm", rec.perm[i], i);
+    }
+    for (j = 1; j < DH_N_ANT; j++) {
+      check_cplx("rank one r_off(0,j)", rec.r_off[j * (j - 1) / 2], roff0, 0);
+    }
+    for (i = 1; i < DH_N_ANT; i++) {
+      check("rank one floored r_diag", rec.r_diag[i], 128);
+      check("rank one floored inv_r", rec.inv_r[i], (int64_t)1 << 21);
+      for (r = 0; r < DH_N_ANT; r++) {
+        check_cplx("rank one floored qh", rec.qh[i][r], 0, 0);
+      }
+      for (j = i + 1; j < DH_N_ANT; j++) {
+        check_cplx("rank one floored r_off", rec.r_off[j * (j - 1) / 2 + i], 0, 0);
+      }
+    }
+  }
+
   /* coupled block with noise 0.1 (1638), values from a separate integer computation. nvar has 11 bits,
      so bexp = 2 for every size */
   coupled_channel(h);
