@@ -61,7 +61,7 @@ def preprocess(h, nvar):
         r[:, i, i] = diagonal
         if i + 1 < n_ant:
             numerator = gram[:, i, i + 1:] - np.einsum("vk,vkj->vj", r[:, :i, i].conj(), r[:, :i, i + 1:])
-            r[:, i, i + 1:] = numerator / diagonal[:, None]
+            r[:, i, i + 1:] = np.where(floored[:, None], 0.0, numerator / diagonal[:, None])
         column = hp[:, :, i] - np.einsum("vk,vrk->vr", r[:, :i, i], q[:, :, :i])
         q[:, :, i] = np.where(floored[:, None], 0.0, column / diagonal[:, None])
     return perm, gain, r, q
