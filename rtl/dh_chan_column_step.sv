@@ -385,8 +385,13 @@ module dh_chan_column_step
       .result_im_o (scaled_im)
   );
 
-  // Scaled items: r_off of the pivot row, then q (zero when the floor applied)
+  // Scaled items: r_off of the pivot row, then q (both zero when the floor applied)
+  logic signed [RO_W-1:0] r_value_re;
+  logic signed [RO_W-1:0] r_value_im;
   dh_q_t q_value;
+
+  assign r_value_re = floor_hold_q ? '0 : scaled_re;
+  assign r_value_im = floor_hold_q ? '0 : scaled_im;
 
   assign q_value.re = floor_hold_q ? '0 : scaled_re[Q_W-1:0];
   assign q_value.im = floor_hold_q ? '0 : scaled_im[Q_W-1:0];
@@ -414,8 +419,8 @@ module dh_chan_column_step
         end
       end
     end
-    roff_o.re = scaled_re;
-    roff_o.im = scaled_im;
+    roff_o.re = r_value_re;
+    roff_o.im = r_value_im;
     q_o       = q_value;
   end
 
@@ -433,8 +438,8 @@ module dh_chan_column_step
     always_ff @(posedge clk_i) begin
       for (int unsigned c = 0; c < N_TRAIL; c++) begin
         if (tok(OFF_OUT + c)) begin
-          r_re_q[c] <= scaled_re;
-          r_im_q[c] <= scaled_im;
+          r_re_q[c] <= r_value_re;
+          r_im_q[c] <= r_value_im;
         end
       end
       for (int unsigned r = 0; r < N_ANT; r++) begin
@@ -447,8 +452,8 @@ module dh_chan_column_step
 
     always_comb begin
       for (int unsigned c = 0; c < N_TRAIL; c++) begin
-        r_re[c] = tok(OFF_OUT + c) ? scaled_re : r_re_q[c];
-        r_im[c] = tok(OFF_OUT + c) ? scaled_im : r_im_q[c];
+        r_re[c] = tok(OFF_OUT + c) ? r_value_re : r_re_q[c];
+        r_im[c] = tok(OFF_OUT + c) ? r_value_im : r_im_q[c];
       end
       for (int unsigned r = 0; r < N_ANT; r++) begin
         q_re[r] = tok(OFF_OUT + N_TRAIL + r) ? q_value.re : q_re_q[r];
