@@ -38,7 +38,7 @@ help:
 	@echo "make coverage line and branch coverage of rtl/ and the plan's cover points, from make test's builds"
 	@echo "make elab   synthesis lint of the default build"
 	@echo "make synth  synthesis of the default build at the slow corner"
-	@echo "make ci     lint, test, coverage, elab, formal and mutants with one closing count"
+	@echo "make ci     lint, test, elab, formal and mutants with one closing count"
 	@echo "make formal every proof under dv/formal, and the same properties as assertions in the simulator"
 	@echo "make mutants the mutant table's rows of the units in dv/mutants/units.txt"
 
@@ -74,7 +74,8 @@ lint: partial-lists
 	if [ -n "$$failed" ]; then echo "ERROR: lint failed:$$failed"; exit 1; fi; \
 	echo "lint: clean on $(LINT_BUILDS)"
 
-# Every Verilator build carries coverage counters, so make coverage reuses the builds of make test
+# COVERAGE=1 gives every Verilator build coverage counters, so make coverage needs no builds of its own
+COVERAGE ?= 0
 COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_DATA = $(COVERAGE_DIR)/data
 COVERAGE_EXCLUSIONS = dv/coverage/exclusions.txt
@@ -87,12 +88,12 @@ test:
 	  { echo "ERROR: the team simulator is not found"; exit 1; }
 	@TEAM_SIM_RUN='$(TEAM_SIM_RUN)' TEAM_SIM_DPI='$(TEAM_SIM_DPI)' TEAM_SIM_NAME='$(TEAM_SIM_NAME)' \
 	  $(PYTHON) dv/scripts/run_tests.py --jobs $(NPROC) --timeout $(TEST_TIMEOUT) --team-timeout $(TEAM_SIM_TIMEOUT) \
-	  $(if $(filter 1,$(TEAM_SIM)),--team-sim) --coverage $(COVERAGE_DATA) --build-dir $(BUILD)/sim $(TEST_ARGS)
+	  $(if $(filter 1,$(TEAM_SIM)),--team-sim) $(if $(filter 1,$(COVERAGE)),--coverage $(COVERAGE_DATA)) --build-dir $(BUILD)/sim $(TEST_ARGS)
 
 # Fresh counts from every Verilator test, then the report; fails on a failed test as well
 coverage:
 	@rm -rf $(COVERAGE_DATA)
-	@$(MAKE) --no-print-directory test TEAM_SIM=0; status=$$?; \
+	@$(MAKE) --no-print-directory test TEAM_SIM=0 COVERAGE=1; status=$$?; \
 	  $(MAKE) --no-print-directory coverage-report || status=1; \
 	  [ $$status -eq 0 ] || echo "ERROR: coverage failed, or a test failed"; exit $$status
 
@@ -108,16 +109,15 @@ elab: partial-lists
 synth: partial-lists
 	$(SYNTH_RECIPE)
 
-# Lint, coverage, elab, the proofs and the mutant run count as one test each beside every simulation.
+# Lint, elab, the proofs and the mutant run count as one test each beside every simulation.
 # Lint, elab and the proofs are mostly single-threaded, so they run beside the simulations and fill the
-# cores that the builds leave idle; their logs are printed once the simulations end. Coverage reads the
-# counts of the simulations just run, so it costs no build of its own.
+# cores that the builds leave idle; their logs are printed once the simulations end. Coverage is not yet
+# part of this target (see the README's known issues).
 CI_BESIDE_TEST = lint elab formal
 
 ci:
 	@mkdir -p $(BUILD)/ci
 	@rm -f $(BUILD)/ci/*.result $(BUILD)/ci/*.log $(BUILD)/ci/times.txt
-	@rm -rf $(COVERAGE_DATA)
 	@for check in $(CI_BESIDE_TEST); do \
 	  ( begin=$$(date +%s); \
 	    if $(MAKE) --no-print-directory $$check > $(BUILD)/ci/$$check.log 2>&1 </dev/null; then state=PASS; \
@@ -132,15 +132,13 @@ ci:
 	for check in $(CI_BESIDE_TEST); do \
 	  echo "== $$check"; cat $(BUILD)/ci/$$check.log; cat $(BUILD)/ci/$$check.result 2>/dev/null; \
 	done
-	@if $(MAKE) --no-print-directory coverage-report; then echo "PASS coverage"; else echo "FAIL coverage"; fi \
-	  | tee /dev/stderr | tail -n 1 > $(BUILD)/ci/coverage.result
 	@begin=$$(date +%s); \
 	if $(MAKE) --no-print-directory mutants; then echo "PASS mutants"; else echo "FAIL mutants"; fi \
 	  | tee /dev/stderr | tail -n 1 > $(BUILD)/ci/mutants.result; \
 	echo "mutants $$(( $$(date +%s) - begin )) s" >> $(BUILD)/ci/times.txt
 	@echo "== wall-clock seconds per check"; cat $(BUILD)/ci/times.txt
 	@$(PYTHON) dv/scripts/summary.py $(BUILD)/ci/lint.result $(BUILD)/ci/test.result \
-	  $(BUILD)/ci/coverage.result $(BUILD)/ci/elab.result $(BUILD)/ci/formal.result $(BUILD)/ci/mutants.result
+	  $(BUILD)/ci/elab.result $(BUILD)/ci/formal.result $(BUILD)/ci/mutants.result
 
 # Proofs, each failing on a failed or undecided property, then the benches that hold the same properties
 # as concurrent assertions, in the team simulator

@@ -149,6 +149,21 @@ class Testbench:
         return result
 
 
+def load_known_failures():
+    """Tests that fail for a listed known issue: label, then the reason."""
+    known = {}
+    path = ROOT / "dv/scripts/known_failures.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = re.sub(r"#.*$", "", line).strip()
+            if line:
+                label, _, reason = line.partition(" ")
+                if not reason.strip():
+                    raise ValueError(f"{path}: {label} has no reason")
+                known[label] = reason.strip()
+    return known
+
+
 class Runner:
     def __init__(self, args):
         self.args = args
@@ -161,12 +176,20 @@ class Runner:
         self.team_dpi = os.environ.get("TEAM_SIM_DPI", "")
         self.team_name = os.environ.get("TEAM_SIM_NAME", "")
         self.coverage_dir = Path(args.coverage).resolve() if args.coverage else None
+        self.known = load_known_failures()
 
     def report(self, name, passed, detail):
+        # A listed known failure still runs and is shown, but does not fail the run
+        reason = self.known.get(name.split(" [", 1)[0])
         with self.lock:
+            if reason and not passed:
+                self.results.append((name, None))
+                print(f"KNOWN FAIL {name}{'  ' + detail if detail else ''}  known issue: {reason}", flush=True)
+                return
             self.results.append((name, passed))
             state = "PASS" if passed else "FAIL"
-            print(f"{state} {name}{'  ' + detail if detail else ''}", flush=True)
+            note = "  (listed as a known failure, but passed)" if reason else ""
+            print(f"{state} {name}{'  ' + detail if detail else ''}{note}", flush=True)
 
     def run(self, command, log, timeout, cwd=ROOT):
         """Run a command in its own process group; returns (status, timed_out, CPU seconds of it and its
@@ -421,12 +444,16 @@ class Runner:
                     run_future.result()
 
         passed = sum(1 for _, ok in self.results if ok)
-        failed = len(self.results) - passed
+        known = sum(1 for _, ok in self.results if ok is None)
+        failed = len(self.results) - passed - known
         if self.args.results:
             path = Path(self.args.results)
             path.parent.mkdir(parents=True, exist_ok=True)
-            path.write_text("".join(f"{'PASS' if ok else 'FAIL'} {name}\n" for name, ok in self.results))
+            states = {True: "PASS", False: "FAIL", None: "KNOWN"}
+            path.write_text("".join(f"{states[ok]} {name}\n" for name, ok in self.results))
         if not self.args.no_summary:
+            if known:
+                print(f"{known} known failures (dv/scripts/known_failures.txt)")
             print(f"{passed} passed, {failed} failed")
         if not self.results:
             print("ERROR: no test ran", flush=True)

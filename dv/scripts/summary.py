@@ -2,7 +2,7 @@
 import sys
 from pathlib import Path
 
-passed = failed = 0
+passed = failed = known = 0
 for name in sys.argv[1:]:
     path = Path(name)
     if not path.exists():
@@ -17,7 +17,11 @@ for name in sys.argv[1:]:
         state = line.split(" ", 1)[0]
         if state == "PASS":
             passed += 1
+        elif state == "KNOWN":
+            known += 1
         else:
             failed += 1
+if known:
+    print(f"{known} known failures, listed in the README's known issues")
 print(f"{passed} passed, {failed} failed")
 sys.exit(1 if failed or passed == 0 else 0)

@@ -563,14 +563,17 @@ package dh_tb_test_pkg;
 
     // A saturated y over a diagonal channel of ordinary gain lies far outside the constellation, where
     // the nearest point on each axis is the corner of y's quadrant. The LLR signs must give that corner.
+    // +far_strong runs the gain of 2.0 alone, where a QPSK path saturates its metric over four layers.
     task far_estimate();
-      int gains[3] = '{4096, 2048, 8192};
+      int gains[$];
       int unsigned vectors = 0;
+      if ($test$plusargs("far_strong")) gains = '{8192};
+      else gains = '{4096, 2048};
       power_on();
       configure(k_full(), uniform_modulation(0));
       y_drv.valid_percent = 80;
       sink.ready_percent = 80;
-      for (int t = 0; t < 3; t++) begin
+      foreach (gains[t]) begin
         dh_tb_tone_t tone;
         for (int c = 0; c < N_ANT; c++) begin
           for (int r = 0; r < N_ANT; r++) begin
@@ -579,14 +582,14 @@ package dh_tb_test_pkg;
           end
         end
         tone.nvar = 16;
-        queue_tone(t, tone, t == 2);
+        queue_tone(t, tone, t == gains.size() - 1);
       end
       wait_commits(1);
 
       for (int m = 0; m < 4; m++) begin
         modulation = uniform_modulation(m);
         write(REG_MODULATION, modulation_word(modulation));
-        for (int t = 0; t < 3; t++) begin
+        foreach (gains[t]) begin
           int unsigned bits_before = sb.hard_bits;
           int unsigned errors_before = sb.hard_bit_errors;
           // quadrants 0 to 3 on every stream, then four vectors of random quadrants
