@@ -297,14 +297,15 @@ module tb_chan_preproc;
     end
   endtask
 
-  // Two nearly equal columns where rounding leaves the pivot just above the floor, so q of the
-  // last layer saturates at -2^15 in its imaginary part and Q^H must saturate the negation
+  // Two nearly equal columns leave the third pivot just above the floor, and its rounding leaves
+  // the last pivot small as well, so q of the last layer saturates at -2^15 in its imaginary part
+  // and Q^H must saturate the negation
   task automatic send_saturated_conjugate();
     int values[4][8] = '{
-        '{-14921, 16669, 15524, -16991, -15507, -25677, -3841, -25038},
-        '{11840, -23952, 24936, -4817, -13181, 7446, -22438, 12308},
-        '{14188, -22845, 8654, 4043, 18347, -19535, 13202, -10141},
-        '{14350, -23009, 8654, 4043, 18347, -19535, 13202, -10141}
+        '{-4411, 11981, -15223, -5801, -9442, -11215, 12634, -5375},
+        '{-10539, 18035, 1986, -17613, -844, -3952, 9389, -6797},
+        '{-10272, 17904, 1986, -17613, -844, -3952, 9389, -6797},
+        '{19414, 9291, 8393, 15855, 9651, 6049, -8445, 13586}
     };
     matrix_t h;
     logic [REC_W-1:0] model;
