@@ -3,7 +3,9 @@ module tb_tree_layer;
   import dh_pkg::*;
   import dh_dpi_pkg::*;
 
-  localparam int unsigned RootBudget = 20;
+  // Per-layer budgets within the block's 160 cycles; the root grew from 20 to 22 cycles when the child
+  // generator was pipelined for 600 MHz
+  localparam int unsigned RootBudget = 22;
   localparam int unsigned LayerBudget = 34;
   localparam int DefaultT1 = 3277;
   localparam int DefaultT2 = 4915;
