@@ -66,6 +66,43 @@ for module in modules:
         f"{module['name']:32} {module['cells']:8d} {module['flops']:8d} "
         f"{module['macros']:7d} {module['area']:10.1f}"
     )
+# Totals of each unit under the top, from the instances of the netlist
+own = {module["name"]: module for module in modules}
+children = {}
+current = None
+with open(out_dir / "netlist.v") as netlist:
+    for line in netlist:
+        match = re.match(r"^module (\S+?)\(", line)
+        if match:
+            current = match.group(1)
+            children[current] = []
+            continue
+        match = re.match(r"^\s+\\?(\S+)\s+(\\?\S+)\s*\(", line)
+        if current and match and match.group(1) in own:
+            children[current].append((match.group(1), match.group(2).lstrip("\\")))
+top = sys.argv[2] if len(sys.argv) > 2 else "dh_mimo_top"
+if top not in children:
+    fail(f"netlist.v has no module {top}")
+
+
+def totals(name):
+    module = own[name]
+    result = [module["cells"], module["flops"], module["macros"], module["area"]]
+    for child, _ in children.get(name, []):
+        for index, value in enumerate(totals(child)):
+            result[index] += value
+    return result
+
+
+grand = totals(top)
+if grand[0] != int(results["cells"]):
+    fail(f"the units add up to {grand[0]} cells, results.txt has {results['cells']}")
+lines += ["", "Cells of each unit under the top, with its instances:",
+          f"{'unit':32} {'cells':>8} {'flops':>8} {'macros':>7} {'area um2':>10}"]
+for child, instance in children[top] + [(None, "top-level glue")]:
+    cells, flops, macros, area = totals(child) if child else (
+        own[top]["cells"], own[top]["flops"], own[top]["macros"], own[top]["area"])
+    lines.append(f"{instance:32} {cells:8d} {flops:8d} {macros:7d} {area:10.1f}")
 text = "\n".join(lines) + "\n"
 (out_dir / "summary.txt").write_text(text)
 print(text, end="")

@@ -38,7 +38,7 @@ define SYNTH_RECIPE
 	  syn/constraints.sdc $(SYNTH_DIR) $(NPROC) $(SLOW_LIBS) > $(SYNTH_DIR)/synth.log 2>&1; \
 	  status=$$?; tail -n 30 $(SYNTH_DIR)/synth.log; \
 	  python3 tools/check_record.py $(SYNTH_DIR)/record.json $$status
-	python3 tools/synth_summary.py $(SYNTH_DIR)
+	python3 tools/synth_summary.py $(SYNTH_DIR) $(TOP)
 endef
 
 # Simulator for the top-level tests; the runner fills the braces
