@@ -3,8 +3,9 @@
 
 // Free inputs are shaped into legal sorter traffic: a vector's pairs open with its first pair and close
 // with its last, at most MAX_PAIRS of them with gaps of any length in between, and the cycle after a last
-// pair stays idle where the sorter asks for it. A valid key's index is 16 rank + slot with a rank per
-// lane that no other lane of the vector uses, so keys are unique, and invalid keys carry any fields.
+// pair stays idle where the sorter asks for it. A valid key's index is 16 rank + slot, with ranks rising
+// in arrival order within a vector as the tree layer issues them, so keys are unique, and invalid keys
+// carry any fields.
 // For each watched key the harness counts the vector's valid keys and those ahead of the watched key,
 // and LATENCY cycles after the last pair the output list must hold exactly min(k, K_MAX, count) valid
 // keys with every watched key of rank r below that at position r, which fixes the whole list.
@@ -159,6 +160,7 @@ module dh_sorter_harness
 
   // Ranks of the lanes of one vector differ
   logic ranks_distinct;
+  logic ranks_ascending;
 
   always_comb begin
     ranks_distinct = 1'b1;
@@ -169,6 +171,17 @@ module dh_sorter_harness
       for (int r = 0; r < RANKS; r++) begin
         if (r < 32'(pairs_q) * LANES && !in_first && rank_i[l] == ranks_q[r]) ranks_distinct = 1'b0;
       end
+    end
+  end
+
+  // Ranks rise in arrival order within a vector, lane 0 before lane 1
+  always_comb begin
+    ranks_ascending = 1'b1;
+    for (int l = 1; l < LANES; l++) begin
+      if (rank_i[l] <= rank_i[l-1]) ranks_ascending = 1'b0;
+    end
+    for (int r = 0; r < RANKS; r++) begin
+      if (!in_first && r + 1 == 32'(pairs_q) * LANES && rank_i[0] <= ranks_q[r]) ranks_ascending = 1'b0;
     end
   end
 
@@ -297,6 +310,8 @@ module dh_sorter_harness
 
   always_comb begin
     if (!started_q) assume (!rst_ni);
+    // The sorter's input contract: ranks rise in arrival order, which breaks ties of equal metrics
+    if (in_valid) assume (ranks_ascending);
     if (in_valid) assume (ranks_distinct);
   end
 
@@ -476,6 +491,13 @@ module dh_sorter_harness
   else begin
     failures++;
     $error("%m: two lanes of one vector share a rank");
+  end
+
+  LaneRanksAscending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid |-> ranks_ascending)
+  else begin
+    failures++;
+    $error("%m: ranks of one vector out of arrival order");
   end
 
   ListOnTime :

@@ -117,7 +117,7 @@ module tb_sorter_sva;
     return KREG_W'($urandom_range(K_MAX, 1));
   endfunction
 
-  // A new vector: pair count, distinct lane ranks, keys with arbitrary fields where invalid
+  // A new vector: pair count, lane ranks rising in arrival order, keys with arbitrary fields where invalid
   function automatic vector_t draw_vector(input bit root);
     vector_t     vector;
     int unsigned rate;
@@ -128,12 +128,21 @@ module tb_sorter_sva;
     vector.slot = SLOT_W'($urandom);
     vector.k = draw_k();
     rate = chance(20) ? $urandom_range(100) : valid_pct;
+    int unsigned next;
     foreach (used[r]) used[r] = 1'b0;
+    for (int i = 0; i < 2 * FOLDED_PAIRS; i++) begin
+      logic [RANK_W-1:0] rank;
+      do rank = RANK_W'($urandom); while (used[rank]);
+      used[rank] = 1'b1;
+    end
+    // Drawn ranks handed out in ascending order
+    next = 0;
     for (int p = 0; p < FOLDED_PAIRS; p++) begin
       for (int l = 0; l < 2; l++) begin
         logic [RANK_W-1:0] rank;
-        do rank = RANK_W'($urandom); while (used[rank]);
-        used[rank] = 1'b1;
+        while (!used[next]) next++;
+        rank = RANK_W'(next);
+        next++;
         vector.rank[p][l] = rank;
         for (int s = 0; s < N_CHILD; s++) begin
           dh_key_t key;
