@@ -364,6 +364,7 @@ module dh_order_harness
         assert (!u_out_fifo.skid_valid_q || u_out_fifo.out_valid_q);
         assert (!(u_out_fifo.skid_valid_q && u_out_fifo.read_valid_q));
         assert (u_out_fifo.read_ptr_q == release_slot + SLOT_W'(held_count));
+        assert (u_out_fifo.read_head_q == (OUT_DEPTH'(1) << u_out_fifo.read_ptr_q));
         assert (!u_out_fifo.out_valid_q ||
                 ((u_out_fifo.out_q.slot == release_slot) &&
                  (u_out_fifo.out_q.user.tag == TAG_W'(out_seq_q)) &&
