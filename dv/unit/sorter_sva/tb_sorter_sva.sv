@@ -122,13 +122,13 @@ module tb_sorter_sva;
     vector_t     vector;
     int unsigned rate;
     bit          used   [2 ** RANK_W];
+    int unsigned next;
     vector.active = 1'b1;
     vector.sent = 0;
     vector.pairs = root ? 1 : (chance(70) ? FOLDED_PAIRS : $urandom_range(FOLDED_PAIRS, 1));
     vector.slot = SLOT_W'($urandom);
     vector.k = draw_k();
     rate = chance(20) ? $urandom_range(100) : valid_pct;
-    int unsigned next;
     foreach (used[r]) used[r] = 1'b0;
     for (int i = 0; i < 2 * FOLDED_PAIRS; i++) begin
       logic [RANK_W-1:0] rank;
