@@ -117,11 +117,12 @@ module tb_sorter_sva;
     return KREG_W'($urandom_range(K_MAX, 1));
   endfunction
 
-  // A new vector: pair count, distinct lane ranks, keys with arbitrary fields where invalid
+  // A new vector: pair count, lane ranks rising in arrival order, keys with arbitrary fields where invalid
   function automatic vector_t draw_vector(input bit root);
     vector_t     vector;
     int unsigned rate;
     bit          used   [2 ** RANK_W];
+    int unsigned next;
     vector.active = 1'b1;
     vector.sent = 0;
     vector.pairs = root ? 1 : (chance(70) ? FOLDED_PAIRS : $urandom_range(FOLDED_PAIRS, 1));
@@ -129,11 +130,19 @@ module tb_sorter_sva;
     vector.k = draw_k();
     rate = chance(20) ? $urandom_range(100) : valid_pct;
     foreach (used[r]) used[r] = 1'b0;
+    for (int i = 0; i < 2 * FOLDED_PAIRS; i++) begin
+      logic [RANK_W-1:0] rank;
+      do rank = RANK_W'($urandom); while (used[rank]);
+      used[rank] = 1'b1;
+    end
+    // Drawn ranks handed out in ascending order
+    next = 0;
     for (int p = 0; p < FOLDED_PAIRS; p++) begin
       for (int l = 0; l < 2; l++) begin
         logic [RANK_W-1:0] rank;
-        do rank = RANK_W'($urandom); while (used[rank]);
-        used[rank] = 1'b1;
+        while (!used[next]) next++;
+        rank = RANK_W'(next);
+        next++;
         vector.rank[p][l] = rank;
         for (int s = 0; s < N_CHILD; s++) begin
           dh_key_t key;
