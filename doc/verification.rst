@@ -167,17 +167,28 @@ depth of 4. It proves by k-induction (depth 4, unbounded) that beats leave in ac
 lost or duplicated, and that a vector reaches the output within 24 cycles of the abstraction. The sorter
 proofs (``dv/formal/sorter/``) cover a merge node at K = 4 (BMC depth 3, which covers every input of a node
 whose only state is its output register), the root's first two merge sizes, and an insertion subgroup at
-K_MAX = 4 with arbitrary start contents (BMC depth 8). The whole folded sorter was not decided in 15
-minutes and is covered by simulation only.
+K_MAX = 4 with arbitrary start contents (BMC depth 8).
+
+The whole sorter is proved at K_MAX = 4 with 3-bit metrics (``dv/formal/sorter/kbest.sby``, harness
+``dh_sorter_harness.sv``). Every list that leaves holds exactly min(k, K_MAX, valid keys) valid keys in
+strictly ascending key order followed by invalid ones, a free watched key of rank r below that length sits
+at position r, and the list leaves a fixed number of cycles after the vector's last pair. The root sorter
+and the folded merge tree with its output are proved unbounded by k-induction, the tree with the subgroup
+lists cut and assumed through per-stage list invariants. The subgroup lists are proved by BMC from reset to
+depth 7, which covers a two-pair vector, one with a gap, and the next vector starting while the lists load,
+but not long gaps or vectors far from reset. The harness assumes the sorter's input rule: within a vector
+survivors arrive in rank order, lane 0 first. The same properties run as concurrent assertions in the
+simulator bench ``dv/unit/sorter_sva`` on random keys, listed in ``FORMAL_SVA_BENCHES``.
 
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line faults drawn once by ``dv/mutants/draw.sh`` (15 in control
-logic, 15 in data logic). These are deliberate test bugs, applied only to a copy of the repository by
+``dv/mutants/mutants.tsv`` holds one-line faults drawn by ``dv/mutants/draw.sh``, half in control logic.
+A row leaves the table only when its line is gone or it does not build, and later draws only add rows,
+numbered after every row ever drawn. These are deliberate test bugs, applied only to a copy of the repository by
 ``dv/mutants/run.sh``. A row counts as killed when its test fails by a check, an assertion or the
-watchdog; a build error or a time-out is not a kill. ``make mutants`` runs the rows of the units listed
-in ``dv/mutants/units.txt``.
+watchdog; a build error or a time-out is not a kill. A row whose line has moved is followed by its text.
+``make mutants`` runs every row, and a row of a unit missing from ``dv/mutants/units.txt`` fails.
 
 Accuracy
 --------
