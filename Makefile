@@ -142,7 +142,8 @@ ci:
 
 # Proofs, each failing on a failed or undecided property, then the benches that hold the same properties
 # as concurrent assertions, in the team simulator
-FORMAL_TIMEOUT ?= 1800
+# The whole-sorter proof took 28 minutes beside the simulations of make ci
+FORMAL_TIMEOUT ?= 3600
 FORMAL_SVA_BENCHES ?= order_sva sorter_sva
 
 formal:
