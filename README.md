@@ -141,16 +141,20 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
   function block that ends in `return`, so some saturation branches show as missed either way.
 - Mutants: ten rows left the table this round because their lines are gone after the restructuring (M03,
   M07, M19, M23, M25, M27 to M31), M36 left because it does not build, and ten rows (M32 to M41) were
-  drawn. The table holds 29 live rows; the draw that brings it back to 30 has not been made. M34 first
-  survived `preproc_random`, which never floors a pivot, and now names `preproc_floor`. The run on this
+  drawn. The table holds 29 live rows; the draw that brings it back to 30 has not been made. M34 survived
+  `preproc_random`, which never floors a pivot, and `preproc_floor`, whose floored columns are exactly
+  zero, and now names `preproc_scale`, which kills it. The run on this
   RTL was made on a loaded machine: the three top-level rows timed out there, and the rows of the tree
   layer were run against the bench before its root budget was raised. CI's `make mutants` is the first
   complete run.
 - The sorter's subgroups break equal metrics by arrival order, which relies on survivors arriving in rank
   order with lane 0 first, as the tree layer issues them. The proof assumes this input rule, and the
   subgroup's insertion assertion checks it in simulation.
-- CI time: not yet measured end to end on a quiet machine after this round's changes. The Verilator builds
-  of the tree layer, the sorter and the top level take most of a run.
+- CI time: on this 8-core machine `.ci/run` spent 2,659 s on the simulations, with lint (2,014 s) and the
+  proofs (1,688 s) beside them, before the mutants, so a run takes well over the half-hour aim, and the
+  mutant phase (each tree-layer row rebuilds the 4x4 tree-layer bench, 1,418 s alone) was not timed to its
+  end. The longest builds are the tree layer at K_MAX 16 (1,845 s), the 4x4 and cap-9 tree layers (about
+  1,420 s each) and the 4x4 top level (1,046 s). A 2-core machine would take well over the 120-minute limit.
 - The latency grew from 131 to 141 cycles: two cycles per tree layer for the child generator, one each in
   rotation and soft output. The root layer now takes 22 cycles against the 20 of the original budget, and
   the sum stays within 160.
