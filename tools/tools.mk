@@ -48,3 +48,22 @@ TEAM_SIM_DPI = -sv_lib {lib}
 
 TEAM_TOOLS = $(GATESYN) $(POPPY)
 TOOL_VERSIONS = $(GATESYN) $(LAYPNR) $(POPPY) $(EQCHECK)
+
+# Gate-level runs of the synthesized netlist: reset from an unknown state, then one top-level test.
+# Without NETLIST, the netlist of make synth, synthesized first when it is missing.
+GATESIM_DIR = $(BUILD)/gatesim
+GATESIM_NETLIST = $(SYNTH_DIR)/netlist.v
+NETLIST ?= $(GATESIM_NETLIST)
+GATESIM_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATESIM_TEST ?= smoke_qpsk_k4
+GATESIM_TIMEOUT ?= 7200
+GATESIM_THREADS ?= 2
+define GATESIM_RECIPE
+	@test -n "$(FLOW_HOME)" || { echo "ERROR: FLOW_HOME is not set"; echo "0 passed, 2 failed"; exit 1; }
+	@if [ "$(NETLIST)" = "$(GATESIM_NETLIST)" ] && [ ! -f "$(NETLIST)" ]; then \
+	  $(MAKE) --no-print-directory synth || { echo "ERROR: synthesis failed"; echo "0 passed, 2 failed"; exit 1; }; \
+	fi
+	python3 tools/gatesim.py --poppy $(POPPY) --netlist $(NETLIST) --cells $(GATESIM_CELLS) \
+	  --build-file rtl/build_$(DEFAULT_BUILD).f --work $(GATESIM_DIR) --test $(GATESIM_TEST) \
+	  --timeout $(GATESIM_TIMEOUT) --threads $(GATESIM_THREADS)
+endef
