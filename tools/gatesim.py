@@ -135,7 +135,7 @@ def main():
     parser.add_argument("--work", default="build/gatesim")
     parser.add_argument("--test", default="smoke_qpsk_k4")
     parser.add_argument("--tests", default="dv/tb/tests.txt")
-    parser.add_argument("--timeout", type=int, default=7200, help="wall-clock seconds per run, compile included")
+    parser.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds per run, compile included")
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--poppy", default="poppy")
     args = parser.parse_args()

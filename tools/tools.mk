@@ -56,7 +56,7 @@ GATESIM_NETLIST = $(SYNTH_DIR)/netlist.v
 NETLIST ?= $(GATESIM_NETLIST)
 GATESIM_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATESIM_TEST ?= smoke_qpsk_k4
-GATESIM_TIMEOUT ?= 7200
+GATESIM_TIMEOUT ?= 3600
 GATESIM_THREADS ?= 2
 define GATESIM_RECIPE
 	@test -n "$(FLOW_HOME)" || { echo "ERROR: FLOW_HOME is not set"; echo "0 passed, 2 failed"; exit 1; }
