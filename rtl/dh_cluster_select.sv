@@ -194,29 +194,7 @@ module dh_cluster_select
   // Carry-save reduction to at most the given number of rows
   function automatic ratio_t [PartRows-1:0] reduce_part(input ratio_t [SumRows-1:0] rows,
                                                         input int unsigned target);
-    ratio_t [SumRows-1:0] level;
-    ratio_t [SumRows-1:0] next;
-    int unsigned count;
-    int unsigned kept;
-    level = rows;
-    count = SumRows;
-    while (count > target) begin
-      next = '0;
-      kept = 0;
-      for (int i = 0; i + 3 <= int'(count); i += 3) begin
-        next[kept] = level[i] ^ level[i+1] ^ level[i+2];
-        next[kept+1] = ((level[i] & level[i+1]) | (level[i] & level[i+2]) |
-                        (level[i+1] & level[i+2])) << 1;
-        kept += 2;
-      end
-      for (int i = int'(count - count % 3); i < int'(count); i++) begin
-        next[kept] = level[i];
-        kept++;
-      end
-      level = next;
-      count = kept;
-    end
-    return level[PartRows-1:0];
+    return dh_csa#(RatioW, SumRows, PartRows)::reduce(rows, target);
   endfunction
 
   // Slice and place the windows

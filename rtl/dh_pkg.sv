@@ -311,4 +311,40 @@ package dh_pkg;
     return less[0];
   endfunction
 
+  // Carry-save 3:2 reduction of ROWS rows to at most a given count, whose first KEPT rows are returned.
+  // Rows past the used ones are zero, and the leftover rows of each level pass through unchanged.
+  virtual class dh_csa #(
+      parameter int unsigned WIDTH = 1,
+      parameter int unsigned ROWS  = 3,
+      parameter int unsigned KEPT  = 2
+  );
+    typedef logic [WIDTH-1:0] row_t;
+
+    static function row_t [KEPT-1:0] reduce(input row_t [ROWS-1:0] rows, input int unsigned target);
+      row_t [ROWS-1:0] level;
+      row_t [ROWS-1:0] next;
+      int unsigned count;
+      int unsigned kept;
+      level = rows;
+      count = ROWS;
+      while (count > target) begin
+        next = '0;
+        kept = 0;
+        for (int i = 0; i + 3 <= int'(count); i += 3) begin
+          next[kept] = level[i] ^ level[i+1] ^ level[i+2];
+          next[kept+1] = ((level[i] & level[i+1]) | (level[i] & level[i+2]) |
+                          (level[i+1] & level[i+2])) << 1;
+          kept += 2;
+        end
+        for (int i = int'(count - count % 3); i < int'(count); i++) begin
+          next[kept] = level[i];
+          kept++;
+        end
+        level = next;
+        count = kept;
+      end
+      return level[KEPT-1:0];
+    endfunction
+  endclass
+
 endpackage

@@ -157,29 +157,7 @@ module dh_survivor_estimate
 
   // Carry-save reduction of the rows to at most PartRows
   function automatic part_t reduce(input acc_t [Rows-1:0] in_rows);
-    acc_t [Rows-1:0] level;
-    acc_t [Rows-1:0] next;
-    int unsigned count;
-    int unsigned kept;
-    level = in_rows;
-    count = Rows;
-    while (count > PartRows) begin
-      next = '0;
-      kept = 0;
-      for (int i = 0; i + 3 <= int'(count); i += 3) begin
-        next[kept] = level[i] ^ level[i+1] ^ level[i+2];
-        next[kept+1] = ((level[i] & level[i+1]) | (level[i] & level[i+2]) |
-                        (level[i+1] & level[i+2])) << 1;
-        kept += 2;
-      end
-      for (int i = int'(count - count % 3); i < int'(count); i++) begin
-        next[kept] = level[i];
-        kept++;
-      end
-      level = next;
-      count = kept;
-    end
-    return level[PartRows-1:0];
+    return dh_csa#(AccW, Rows, PartRows)::reduce(in_rows, PartRows);
   endfunction
 
   // Rows of both axes
