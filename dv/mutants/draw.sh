@@ -16,6 +16,7 @@
 #
 # Usage: dv/mutants/draw.sh [--output FILE] [--seed WORD] [--append] [--control N] [--data N]
 # The table is drawn once; --append adds rows for lines not yet in it, and nothing is ever redrawn.
+# New rows are numbered after the highest ID ever committed in the table, so retired IDs stay retired.
 # --control and --data set how many lines of each class a draw adds (15 each by default), so that a
 # later draw can bring the live rows back to 15 of each.
 set -euo pipefail
@@ -200,14 +201,23 @@ test_of() {
 }
 
 # Lines already in the table stay out of a later draw
-next_id=1
 : > "$work/taken.txt"
 if [ -e "$output" ]; then
   # A row's line by number, and by its text in case the line has moved since it was drawn
   awk -F'\t' 'NR > 1 { t = $6; gsub(/[ \t]+/, " ", t); print $3 ":" $4; print $3 ":" t }' "$output" \
     > "$work/taken.txt"
-  next_id=$(awk -F'\t' 'NR > 1 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$output")
 fi
+# A retired row's line stays out too, by its text alone, as its number belongs to an older version
+git log -p --format= -- "$output" 2>/dev/null | sed -n -E 's/^[-+](M[0-9]+\t.*)/\1/p' \
+  | awk -F'\t' '{ t = $6; gsub(/[ \t]+/, " ", t); print $3 ":" t }' >> "$work/taken.txt"
+# A new row is numbered after every row ever drawn, so that a retired ID is never reused: the highest ID
+# in the table, in the waivers and in any committed version of the table
+{
+  [ ! -e "$output" ] || awk -F'\t' 'NR > 1 { print $1 }' "$output"
+  [ ! -e dv/mutants/waivers.tsv ] || cut -f1 dv/mutants/waivers.tsv
+  git log -p --format= -- "$output" 2>/dev/null | sed -n -E 's/^[-+](M[0-9]+)\t.*/\1/p'
+} > "$work/ids.txt"
+next_id=$(awk '/^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$work/ids.txt")
 
 : > "$work/rows.tsv"
 for class in control data; do
