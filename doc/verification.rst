@@ -183,12 +183,161 @@ simulator bench ``dv/unit/sorter_sva`` on random keys, listed in ``FORMAL_SVA_BE
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds one-line faults drawn by ``dv/mutants/draw.sh``, half in control logic.
-A row leaves the table only when its line is gone or it does not build, and later draws only add rows,
-numbered after every row ever drawn. These are deliberate test bugs, applied only to a copy of the repository by
-``dv/mutants/run.sh``. A row counts as killed when its test fails by a check, an assertion or the
-watchdog; a build error or a time-out is not a kill. A row whose line has moved is followed by its text.
-``make mutants`` runs every row, and a row of a unit missing from ``dv/mutants/units.txt`` fails.
+``dv/mutants/mutants.tsv`` holds 30 one-line faults drawn by ``dv/mutants/draw.sh``, 15 in control logic
+and 15 in data paths. These are deliberate test bugs. ``dv/mutants/run.sh`` applies each one only to a
+copy of the committed repository under ``build/mutants/``, never to the product, and runs the row's test
+there. A row counts as killed when its test fails by a check, an assertion or the bench's cycle watchdog.
+A build error or a wall-clock time-out is not a kill. A row whose line has moved since the draw is
+followed by its text, and the table then takes the new line number. ``make mutants`` runs every row, and a
+row of a unit missing from ``dv/mutants/units.txt`` fails. That list holds every unit testbench and the
+top level.
+
+A row leaves the table only when its line is gone or it does not build, and a later draw only adds rows.
+The draw numbers a new row after the highest ID in any committed version of the table, so a retired ID is
+never reused, and it leaves out the lines of retired rows as well as those of live ones. Twelve rows have
+retired. M03, M07, M16, M19, M23, M25 and M27 to M31 left because their lines are gone, and M36 because it
+does not build. M32 to M41 and then M42 were drawn to bring the table back to 30 live rows.
+
+A survivor needs a new test or an equivalence proof. A waived row is listed in ``dv/mutants/waivers.tsv``
+with its reason, and ``dv/mutants/equivalence/ID.eqy`` proves it against the unchanged RTL in every run.
+No row is waived now. The only waiver, M03, left with its row, and its proof with it.
+
+On this RTL all 30 rows were run once, and all 30 were killed. The 23 rows of the unit benches other than the
+tree layer and the four top-level rows ran through ``dv/mutants/run.sh``, the unit rows in Verilator and the
+top-level rows in the team simulator. On the loaded machine the Verilator build of the tree-layer bench had
+compiled 7 of its 173 objects after 35 minutes, so its three rows (M02, M17, M35) ran by hand in the team
+simulator, each in its own copy with the row's fault applied, against ``layer_chain``. The unchanged RTL
+passes every named test. In the team simulator the tree-layer bench passes its 144,000 checks but reports
+seven unknown read enables of layer 0's parameter store at the first clock edge, which Verilator's two-state
+run does not show, and each mutant failed thousands of model comparisons beyond those seven.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Test
+     - Caught by
+   * - M01
+     - ``kbest_sorter``
+     - ``sorter_random_keys``
+     - the root sorter's output order assertion
+   * - M02
+     - ``tree_layer``
+     - ``layer_chain``
+     - model comparison of the survivor lists (team simulator)
+   * - M04
+     - ``top``
+     - ``default_k12_mixed``
+     - the scoreboard's progress check: no set commits
+   * - M05
+     - ``vec_ingress``
+     - ``vec_ingress_random``
+     - the bench's cycle-by-cycle check of ``vec_valid``
+   * - M06
+     - ``top``
+     - ``default_k12_mixed``
+     - the scoreboard's progress check and a beat mismatch
+   * - M08
+     - ``out_fifo``
+     - ``out_fifo_random_backpressure``
+     - the skid buffer assertion
+   * - M09
+     - ``rotate_preest``
+     - ``rotate_random``
+     - the record-has-vector assertion
+   * - M10
+     - ``top``
+     - ``default_k12_mixed``
+     - the channel store's lookup latency assertion
+   * - M11
+     - ``out_fifo``
+     - ``out_fifo_random_backpressure``
+     - the latency bound assertion
+   * - M12
+     - ``soft_out``
+     - ``soft_random``
+     - the list-has-parameters assertion
+   * - M13
+     - ``chan_preproc``
+     - ``preproc_random``
+     - model comparison of ``r_diag``
+   * - M14
+     - ``rotate_preest``
+     - ``rotate_random``
+     - the fixed latency assertion
+   * - M15
+     - ``top``
+     - ``default_k12_mixed``
+     - the channel store's known-response assertion
+   * - M17
+     - ``tree_layer``
+     - ``layer_chain``
+     - model comparison of the survivor lists (team simulator)
+   * - M18
+     - ``chan_preproc``
+     - ``preproc_random``
+     - model comparison of ``r_diag``
+   * - M20
+     - ``child_gen``
+     - ``random``
+     - model comparison of the children
+   * - M21
+     - ``rotate_preest``
+     - ``rotate_random``
+     - model comparison of the layer parameters
+   * - M22
+     - ``vec_ingress``
+     - ``vec_ingress_random``
+     - the bench's cycle-by-cycle check of ``s_y_tready``
+   * - M24
+     - ``chan_preproc``
+     - ``preproc_random``
+     - the permutation assertion of the Gram stage
+   * - M26
+     - ``rotate_preest``
+     - ``rotate_random``
+     - model comparison of the layer parameters
+   * - M32
+     - ``child_gen``
+     - ``random``
+     - model comparison of the children
+   * - M33
+     - ``chan_preproc``
+     - ``preproc_random``
+     - the radicand range assertion of the column step
+   * - M34
+     - ``chan_preproc``
+     - ``preproc_scale``
+     - model comparison of ``r_off``
+   * - M35
+     - ``tree_layer``
+     - ``layer_chain``
+     - model comparison of the survivor lists (team simulator)
+   * - M37
+     - ``chan_preproc``
+     - ``preproc_random``
+     - model comparison of the column gains
+   * - M38
+     - ``child_gen``
+     - ``random``
+     - model comparison of the children
+   * - M39
+     - ``kbest_sorter``
+     - ``sorter_random_keys``
+     - the bench's check of the folded lists
+   * - M40
+     - ``chan_preproc``
+     - ``preproc_random``
+     - model comparison of ``r_off``
+   * - M41
+     - ``child_gen``
+     - ``random``
+     - the window maximum assertion of the cluster rule
+   * - M42
+     - ``chan_preproc``
+     - ``preproc_random``
+     - the divisor range assertion of the reciprocal
 
 Accuracy
 --------
