@@ -205,11 +205,12 @@ No row is waived now. The only waiver, M03, left with its row, and its proof wit
 On this RTL all 30 rows were run once, and all 30 were killed. The 23 rows of the unit benches other than the
 tree layer and the four top-level rows ran through ``dv/mutants/run.sh``, the unit rows in Verilator and the
 top-level rows in the team simulator. On the loaded machine the Verilator build of the tree-layer bench had
-compiled 7 of its 173 objects after 35 minutes, so its three rows (M02, M17, M35) ran by hand in the team
-simulator, each in its own copy with the row's fault applied, against ``layer_chain``. The unchanged RTL
-passes every named test. In the team simulator the tree-layer bench passes its 144,000 checks but reports
-seven unknown read enables of layer 0's parameter store at the first clock edge, which Verilator's two-state
-run does not show, and each mutant failed thousands of model comparisons beyond those seven.
+compiled 7 of its 173 objects after 35 minutes, and a second try, for M35, 5 objects after 25 minutes, so its
+three rows (M02, M17, M35) ran by hand in the team simulator, each in its own copy with the row's fault
+applied, against ``layer_chain``. The unchanged RTL passes every named test. In the team simulator the
+tree-layer bench passes its 144,000 checks but reports seven unknown read enables of layer 0's parameter store
+at the first clock edge, which Verilator's two-state run does not show, and each mutant failed thousands of
+model comparisons beyond those seven.
 
 .. list-table::
    :header-rows: 1
