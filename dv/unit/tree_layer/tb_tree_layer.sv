@@ -18,7 +18,13 @@ module tb_tree_layer;
   } pending_t;
 
   logic clk_i = 1'b0;
-  logic rst_ni = 1'b0;
+  logic rst_ni;
+
+  // Reset falls before the first clock edge, so the RAM models never sample an unreset read enable
+  initial begin
+    rst_ni = 1'b1;
+    #1 rst_ni = 1'b0;
+  end
 
   always #5 clk_i = ~clk_i;
 
