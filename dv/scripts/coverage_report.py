@@ -8,6 +8,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 COVER_FILE = "dv/tb/dh_tb_cover.sv"
+RTL_LIST = "rtl/dh_mimo.f"
+TOP_BENCH = "tb_dh_mimo_top"
 
 # Files of each unit; a file not named here is a unit of its own
 UNITS = {
@@ -84,39 +86,23 @@ def excluded_lines(rows, path):
     return excluded
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--data", required=True, help="folder of the tests' .dat files")
-    parser.add_argument("--out", required=True, help="folder for the merged data and the reports")
-    parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
-    parser.add_argument("--target", type=float, default=90.0, help="percent of lines and of branches")
-    args = parser.parse_args()
-
-    data = sorted(Path(args.data).glob("*.dat"))
-    if not data:
-        fail(f"no coverage data in {args.data}")
-    out = Path(args.out)
-    out.mkdir(parents=True, exist_ok=True)
-    merged = out / "merged.dat"
-    info = out / "merged.info"
-    for command in (["verilator_coverage", "--write", merged, *data], ["verilator_coverage", "--write-info", info, merged]):
+def merge(data, merged, info):
+    """One data file and its lcov form from several test runs."""
+    for command in (["verilator_coverage", "--write", merged, *data],
+                    ["verilator_coverage", "--write-info", info, merged]):
         result = subprocess.run([str(c) for c in command], capture_output=True, text=True)
         if result.returncode != 0:
             fail(f"{command[0]} {command[1]} failed: {result.stderr.strip()[:300]}")
 
-    exclusion_path = ROOT / args.exclusions
-    if not exclusion_path.exists():
-        fail(f"no exclusion file {args.exclusions}")
-    excluded = excluded_lines(read_exclusions(exclusion_path), args.exclusions)
 
-    # Lines and branches of rtl/ from the line-coverage records
+def rtl_counts(info, excluded):
+    """Lines and branches of rtl/ from the lcov records, less the excluded lines."""
     lines = defaultdict(dict)
     branches = defaultdict(dict)
     current = None
     for record in info.read_text().splitlines():
         if record.startswith("SF:"):
-            name = record[3:]
-            path = Path(name)
+            path = Path(record[3:])
             if path.is_absolute():
                 path = path.resolve().relative_to(ROOT) if path.resolve().is_relative_to(ROOT) else path
             current = str(path) if str(path).startswith("rtl/") else None
@@ -132,30 +118,107 @@ def main():
                 key = (int(number), block, branch)
                 hits = 0 if count == "-" else int(count)
                 branches[current][key] = max(branches[current].get(key, 0), hits)
-    if not lines:
-        fail("no RTL line coverage in the data")
+    return lines, branches
 
-    # Per unit, then the whole design
+
+def unit_totals(lines, branches):
+    """Lines hit, lines, branches hit and branches of every unit."""
     totals = defaultdict(lambda: [0, 0, 0, 0])
     for file_name in set(lines) | set(branches):
-        unit = UNIT_OF.get(Path(file_name).stem, Path(file_name).stem)
-        row = totals[unit]
+        row = totals[UNIT_OF.get(Path(file_name).stem, Path(file_name).stem)]
         row[0] += sum(1 for c in lines[file_name].values() if c)
         row[1] += len(lines[file_name])
         row[2] += sum(1 for c in branches[file_name].values() if c)
         row[3] += len(branches[file_name])
+    return totals
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def bench_of(path):
+    """Testbench and build of a test's data file, named bench__build__test by the test runner."""
+    parts = path.stem.split("__")
+    return f"{parts[0]}@{parts[1]}" if len(parts) == 3 else path.stem
+
+
+def is_top_level(path):
+    """A run of the top-level testbench, from the hierarchy of its first line record."""
+    with open(path, errors="replace") as handle:
+        for record in handle:
+            found = re.search(r"\x01h\x02([A-Za-z_][\w$]*)", record)
+            if found and "\x01t\x02covergroup" not in record:
+                return found.group(1) == TOP_BENCH
+    return False
+
+
+def cover_bins(path):
+    """Bins of the cover file's covergroups in one data file, by group.point.bin."""
+    bins = {}
+    for record in path.read_text(errors="replace").splitlines():
+        found = re.match(r"C '(.*)' (\d+)$", record)
+        if not found:
+            continue
+        fields = fields_of(found.group(1))
+        if fields.get("t") == "covergroup" and fields.get("f", "").endswith(COVER_FILE):
+            bins[fields["h"]] = bins.get(fields["h"], 0) + int(found.group(2))
+    return bins
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--data", required=True, help="folder of the tests' .dat files")
+    parser.add_argument("--out", required=True, help="folder for the merged data and the reports")
+    parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--target", type=float, default=90.0, help="percent of lines and of branches")
+    args = parser.parse_args()
+
+    data = sorted(Path(args.data).glob("*.dat"))
+    if not data:
+        fail(f"no coverage data in {args.data}")
+    top_data = [path for path in data if is_top_level(path)]
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    merge(data, out / "merged.dat", out / "merged.info")
+    if top_data:
+        merge(top_data, out / "top_level.dat", out / "top_level.info")
+
+    exclusion_path = ROOT / args.exclusions
+    if not exclusion_path.exists():
+        fail(f"no exclusion file {args.exclusions}")
+    excluded = excluded_lines(read_exclusions(exclusion_path), args.exclusions)
+
+    lines, branches = rtl_counts(out / "merged.info", excluded)
+    if not lines:
+        fail("no RTL line coverage in the data")
+    totals = unit_totals(lines, branches)
+    top_totals = defaultdict(lambda: [0, 0, 0, 0])
+    if top_data:
+        top_totals = unit_totals(*rtl_counts(out / "top_level.info", excluded))
     design = [sum(row[i] for row in totals.values()) for i in range(4)]
+    top_design = [sum(row[i] for row in top_totals.values()) for i in range(4)]
 
-    def percent(hit, total):
-        return 100.0 * hit / total if total else 100.0
+    # Every design file that holds a module must be in the figure
+    problems = []
+    listed = [word for word in (ROOT / RTL_LIST).read_text().split() if word.endswith(".sv")]
+    for file_name in listed:
+        if re.search(r"^\s*module\s", (ROOT / file_name).read_text(), re.MULTILINE) and file_name not in lines:
+            problems.append(f"{file_name} has no coverage data")
 
-    print(f"{'unit':<16} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6}")
+    # Per unit, then the whole design; the last two columns count the top-level tests alone
+    print(f"Line and branch coverage of rtl/ from {len(data)} test runs, {len(top_data)} of them top-level")
+    print(f"{'unit':<14} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6}   {'top-level %':>16}")
+    print(f"{'':<14} {'':>13} {'':>6} {'':>13} {'':>6}   {'lines':>7} {'branches':>8}")
     for unit in sorted(totals):
         row = totals[unit]
-        print(f"{unit:<16} {row[0]:>6}/{row[1]:<6} {percent(row[0], row[1]):>6.1f} "
-              f"{row[2]:>6}/{row[3]:<6} {percent(row[2], row[3]):>6.1f}")
-    print(f"{'design':<16} {design[0]:>6}/{design[1]:<6} {percent(design[0], design[1]):>6.1f} "
-          f"{design[2]:>6}/{design[3]:<6} {percent(design[2], design[3]):>6.1f}")
+        top = top_totals[unit]
+        print(f"{unit:<14} {row[0]:>6}/{row[1]:<6} {percent(row[0], row[1]):>6.1f} "
+              f"{row[2]:>6}/{row[3]:<6} {percent(row[2], row[3]):>6.1f}   "
+              f"{percent(top[0], top[1]):>7.1f} {percent(top[2], top[3]):>8.1f}")
+    print(f"{'design':<14} {design[0]:>6}/{design[1]:<6} {percent(design[0], design[1]):>6.1f} "
+          f"{design[2]:>6}/{design[3]:<6} {percent(design[2], design[3]):>6.1f}   "
+          f"{percent(top_design[0], top_design[1]):>7.1f} {percent(top_design[2], top_design[3]):>8.1f}")
 
     # Missed lines and branches, for review
     with open(out / "missed.txt", "w") as handle:
@@ -168,34 +231,48 @@ def main():
                 handle.write(f"{file_name}:{number}: {text}\n")
     print(f"missed lines and branches: {out / 'missed.txt'}")
 
-    # The plan's cover points: every bin of every covergroup declared in the cover file
-    declared = set(re.findall(r"^\s*covergroup\s+(\w+)", (ROOT / COVER_FILE).read_text(), re.MULTILINE))
-    bins = defaultdict(int)
-    for record in merged.read_text(errors="replace").splitlines():
-        found = re.match(r"C '(.*)' (\d+)$", record)
-        if not found:
-            continue
-        fields = fields_of(found.group(1))
-        if fields.get("t") == "covergroup" and fields.get("f", "").endswith(COVER_FILE):
-            bins[fields["h"]] += int(found.group(2))
-    seen = {name.split(".")[0] for name in bins}
-    missed_points = [name for name, count in sorted(bins.items()) if not count]
-    for name in sorted(declared - seen):
-        missed_points.append(f"{name} (never built into a Verilator run)")
-    print(f"cover points: {len(bins) - len([n for n in bins if not bins[n]])} of {len(bins)} bins hit")
-    with open(out / "cover_points.txt", "w") as handle:
-        for name, count in sorted(bins.items()):
-            handle.write(f"{count:>10} {name}\n")
+    # The plan's cover points: every bin of every covergroup declared in the cover file, with the
+    # top-level and unit-bench counts apart and the benches that hit it
+    declared = re.findall(r"^\s*covergroup\s+(\w+)", (ROOT / COVER_FILE).read_text(), re.MULTILINE)
+    total = defaultdict(int)
+    top_count = defaultdict(int)
+    sources = defaultdict(set)
+    for path in data:
+        top = path in top_data
+        for name, count in cover_bins(path).items():
+            total[name] += count
+            if top:
+                top_count[name] += count
+            if count:
+                sources[name].add(bench_of(path))
+    seen = {name.split(".")[0] for name in total}
+    missed_points = [name for name in sorted(total) if not total[name]]
+    missed_points += [f"{name} (built into no Verilator run)" for name in declared if name not in seen]
+
+    width = max([len(name) for name in total] + [20])
+    report = [f"{'cover point bin':<{width}} {'total':>9} {'top':>9} {'units':>9}  hit in"]
+    for group in declared:
+        for name in sorted(n for n in total if n.split(".")[0] == group):
+            hit_in = sorted(sources[name])
+            shown = ", ".join(hit_in[:3]) + (f" and {len(hit_in) - 3} more" if len(hit_in) > 3 else "")
+            report.append(f"{name:<{width}} {total[name]:>9} {top_count[name]:>9} "
+                          f"{total[name] - top_count[name]:>9}  {shown if total[name] else 'NOT HIT'}")
+    (out / "cover_points.txt").write_text("\n".join(report) + "\n")
+    print()
+    print("\n".join(report))
+    print(f"cover points: {sum(1 for n in total if total[n])} of {len(total)} bins hit, "
+          f"{sum(1 for n in total if top_count[n])} of them at the top level")
     for name in missed_points:
         print(f"  not hit: {name}")
 
-    problems = []
+    if not top_data:
+        problems.append("no top-level test run in the data")
     if percent(design[0], design[1]) < args.target:
         problems.append(f"lines {percent(design[0], design[1]):.1f}% below {args.target:.0f}%")
     if percent(design[2], design[3]) < args.target:
         problems.append(f"branches {percent(design[2], design[3]):.1f}% below {args.target:.0f}%")
     if missed_points:
-        problems.append(f"{len(missed_points)} cover points not hit")
+        problems.append(f"{len(missed_points)} cover bins not hit")
     if problems:
         print(f"FAIL coverage ({'; '.join(problems)})")
         sys.exit(1)

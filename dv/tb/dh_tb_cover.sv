@@ -4,6 +4,9 @@
 // statements at the end of the file are the only place that names signals inside the design, so a
 // renamed internal signal needs one change here.
 
+// A signal that a bind names and the design no longer has must not become an implicit net
+`default_nettype none
+
 // Top level: modulations, K, errors, banks, credits and reset
 module dh_tb_cover_top
   import dh_pkg::*;
@@ -138,16 +141,16 @@ module dh_tb_cover_cluster
   parameter int unsigned LEVEL_W = 4,
   parameter int unsigned WIDTH_W = 3
 ) (
-  input logic                                  clk_i,
-  input logic                                  valid,
-  input logic [1:0][1:0]                       removed,
-  input logic [1:0]                            prefer_upper,
-  input logic [1:0][1:0][LEVEL_W-1:0]          start,
-  input dh_mod_e                               modulation,
-  input logic                                  grow,
-  input logic                                  shrink,
-  input logic [1:0][LEVEL_W-1:0]               box_lo,
-  input logic [1:0][WIDTH_W-1:0]               box_width
+  input logic                         clk_i,
+  input logic                         valid,
+  input logic [1:0][1:0]              removed,
+  input logic [1:0]                   prefer_upper,
+  input logic [1:0][1:0][LEVEL_W-1:0] start_early,
+  input dh_mod_e                      modulation_early,
+  input logic                         grow_early,
+  input logic                         shrink_early,
+  input logic [1:0][LEVEL_W-1:0]      box_lo,
+  input logic [1:0][WIDTH_W-1:0]      box_width
 );
 
   typedef enum int unsigned {
@@ -160,6 +163,22 @@ module dh_tb_cover_cluster
     SHRINK_FROM_LOW,
     SHRINK_FROM_HIGH
   } sizing_e;
+
+  // The selector never stalls, so its window starts (two stages before the removal) and its sizing
+  // inputs (one stage before) are delayed here to line up with the removal stage
+  logic [1:0][1:0][LEVEL_W-1:0] start_delay;
+  logic [1:0][1:0][LEVEL_W-1:0] start;
+  dh_mod_e modulation;
+  logic grow;
+  logic shrink;
+
+  always @(posedge clk_i) begin
+    start_delay <= start_early;
+    start       <= start_delay;
+    modulation  <= modulation_early;
+    grow        <= grow_early;
+    shrink      <= shrink_early;
+  end
 
   covergroup box_cg with function sample (int unsigned axis, int unsigned width, sizing_e sizing);
     option.per_instance = 0;
@@ -189,7 +208,7 @@ module dh_tb_cover_cluster
   box_cg box_cover = new();
   removal_cg removal_cover = new();
 
-  // The box of the kept clusters before sizing, the same rule as the selector's
+  // The box of the kept clusters before sizing, by the rule of the algorithm specification
   always @(posedge clk_i) begin
     if (valid) begin
       for (int x = 0; x < 2; x++) begin
@@ -296,6 +315,29 @@ module dh_tb_cover_soft_out
 
 endmodule
 
+// Tree layer: K of every vector, up to the largest K_MAX of the tested builds
+module dh_tb_cover_layer
+  import dh_pkg::*;
+(
+  input logic              clk_i,
+  input logic              param_valid_i,
+  input logic [KREG_W-1:0] k
+);
+
+  // K_MAX is 12 in the default build, so the K = 16 bin counts only in a K_MAX 16 build
+  covergroup layer_k_cg with function sample (int unsigned k_value);
+    option.per_instance = 0;
+    layer_k_cp: coverpoint k_value {bins k4 = {4}; bins k12 = {12}; bins k16 = {16};}
+  endgroup
+
+  layer_k_cg layer_k_cover = new();
+
+  always @(posedge clk_i) begin
+    if (param_valid_i) layer_k_cover.sample(int'(k));
+  end
+
+endmodule
+
 // Design signals sampled by the cover points
 bind dh_mimo_top dh_tb_cover_top u_plan_cover (
   .clk_i         (clk_i),
@@ -321,16 +363,16 @@ bind dh_cluster_select dh_tb_cover_cluster #(
   .LEVEL_W(LEVEL_W),
   .WIDTH_W(WIDTH_W)
 ) u_plan_cover (
-  .clk_i       (clk_i),
-  .valid       (valid_q[Latency-2]),
-  .removed     (removed_q),
-  .prefer_upper(prefer_upper_q5),
-  .start       (start_q5),
-  .modulation  (mod_q5),
-  .grow        (grow_q5),
-  .shrink      (shrink_q5),
-  .box_lo      (box_lo_d),
-  .box_width   (box_width_d)
+  .clk_i           (clk_i),
+  .valid           (valid_q[Latency-2]),
+  .removed         (removed_q),
+  .prefer_upper    (prefer_upper_q6),
+  .start_early     (start_q4),
+  .modulation_early(mod_q5),
+  .grow_early      (grow_q5),
+  .shrink_early    (shrink_q5),
+  .box_lo          (box_d.lo),
+  .box_width       (box_d.width)
 );
 
 bind dh_child_gen dh_tb_cover_children u_plan_cover (
@@ -342,9 +384,17 @@ bind dh_child_gen dh_tb_cover_children u_plan_cover (
 bind dh_soft_out dh_tb_cover_soft_out u_plan_cover (
   .clk_i      (clk_i),
   .valid      (valid_q[Latency-2]),
-  .err        (ctl_q[8].err),
-  .any_path   (any_path_q[8]),
-  .modulation (ctl_q[8].modulation),
-  .perm       (ctl_q[8].perm),
-  .has_counter(has_counter_q[8])
+  .err        (ctl_q[Latency-1].err),
+  .any_path   (any_path_q[Latency-1]),
+  .modulation (ctl_q[Latency-1].modulation),
+  .perm       (ctl_q[Latency-1].perm),
+  .has_counter(has_counter_q[Latency-1])
 );
+
+bind dh_tree_layer dh_tb_cover_layer u_plan_cover (
+  .clk_i        (clk_i),
+  .param_valid_i(param_valid_i),
+  .k            (param_i.k)
+);
+
+`default_nettype wire

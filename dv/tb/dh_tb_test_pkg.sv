@@ -39,6 +39,7 @@ package dh_tb_test_pkg;
         "registers": registers();
         "corner_channels": corner_channels();
         "far_estimate": far_estimate();
+        "cluster_sizing": cluster_sizing();
         default: $fatal(1, "unknown test '%s'", name);
       endcase
       finish();
@@ -627,6 +628,56 @@ package dh_tb_test_pkg;
       check_counters();
       sb.check(sb.err_seen[0] == vectors, $sformatf("%0d error-free beats, expected %0d", sb.err_seen[0],
                                                     vectors));
+    endtask
+
+    // Cluster rule settings that force each sizing and removal case, over every modulation. Growth on
+    // every layer (GAIN_LOW at its top), shrinking on every layer (both thresholds zero), no removal
+    // (EDGE zero) and removal of all four clusters (EDGE at its top, which leaves the fallback). Half
+    // of the vectors sit near constellation points, the rest anywhere in and around the constellation.
+    // K = 1 leaves no counter-hypothesis, so every used lane takes the clip value.
+    task cluster_sizing();
+      int unsigned tones = 12;
+      int unsigned vectors = 0;
+      int magnitudes[3] = '{4000, 12000, 32767};
+      logic [31:0] settings[5][3] = '{
+        '{32'd3277, 32'd4915, 32'd1872},
+        '{32'd65535, 32'd65535, 32'd1872},
+        '{32'd0, 32'd0, 32'd1872},
+        '{32'd3277, 32'd4915, 32'd0},
+        '{32'd3277, 32'd4915, 32'd65535}
+      };
+      power_on();
+      configure(k_full(), mixed_modulation());
+      y_drv.valid_percent = 90;
+      sink.ready_percent = 90;
+      queue_set(0, tones, 1'b1);
+      wait_commits(1);
+      for (int setting = 0; setting < 5; setting++) begin
+        write(REG_GAIN_LOW, settings[setting][0]);
+        write(REG_GAIN_HIGH, settings[setting][1]);
+        write(REG_EDGE, settings[setting][2]);
+        for (int m = 0; m < 5; m++) begin
+          modulation = (m < 4) ? uniform_modulation(m) : mixed_modulation();
+          write(REG_MODULATION, modulation_word(modulation));
+          write(REG_K, (m % 2 == 0) ? k_full() : k_small());
+          for (int v = 0; v < 24; v++) begin
+            if (v % 2 == 0) queue_vector($urandom_range(tones - 1));
+            else queue_y($urandom_range(tones - 1), random_vec(magnitudes[$urandom_range(2)]));
+            vectors++;
+          end
+          wait_outputs();
+        end
+      end
+      write(REG_K, 32'd1);
+      write(REG_CLIP, 32'd9);
+      for (int v = 0; v < 8; v++) begin
+        queue_vector($urandom_range(tones - 1));
+        vectors++;
+      end
+      drain();
+      check_counters();
+      sb.check(sb.vec_out == vectors && sb.err_seen[0] == vectors,
+               $sformatf("%0d beats, %0d without error, expected %0d", sb.vec_out, sb.err_seen[0], vectors));
     endtask
 
     // Every queued vector in and out
