@@ -144,13 +144,10 @@ def bench_of(path):
 
 
 def is_top_level(path):
-    """A run of the top-level testbench, from the hierarchy of its first line record."""
+    """A run of the top-level testbench: some point of it lies in the top-level bench's hierarchy."""
+    marker = f"\x01h\x02{TOP_BENCH}"
     with open(path, errors="replace") as handle:
-        for record in handle:
-            found = re.search(r"\x01h\x02([A-Za-z_][\w$]*)", record)
-            if found and "\x01t\x02covergroup" not in record:
-                return found.group(1) == TOP_BENCH
-    return False
+        return any(marker in record for record in handle)
 
 
 def cover_bins(path):
