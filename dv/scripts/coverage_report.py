@@ -61,9 +61,11 @@ def read_exclusions(path):
 
 
 def excluded_lines(rows, path):
-    """Line numbers excluded per file; every row must match at least one line."""
+    """Line numbers excluded per file, and per row; every row must match at least one line."""
     excluded = defaultdict(set)
+    by_row = {}
     for number, file_name, start, end, _ in rows:
+        by_row[number] = (file_name, set())
         source = ROOT / file_name
         if not source.exists():
             fail(f"{path}:{number}: no file {file_name}")
@@ -79,11 +81,12 @@ def excluded_lines(rows, path):
                     if index == len(lines):
                         fail(f"{path}:{number}: range in {file_name} from line {first + 1} has no end")
                 excluded[file_name].update(range(first + 1, index + 2))
+                by_row[number][1].update(range(first + 1, index + 2))
                 matched += 1
             index += 1
         if not matched:
             fail(f"{path}:{number}: pattern matches nothing in {file_name}")
-    return excluded
+    return excluded, by_row
 
 
 def merge(data, merged, info):
@@ -184,7 +187,8 @@ def main():
     exclusion_path = ROOT / args.exclusions
     if not exclusion_path.exists():
         fail(f"no exclusion file {args.exclusions}")
-    excluded = excluded_lines(read_exclusions(exclusion_path), args.exclusions)
+    exclusion_rows = read_exclusions(exclusion_path)
+    excluded, excluded_by_row = excluded_lines(exclusion_rows, args.exclusions)
 
     lines, branches = rtl_counts(out / "merged.info", excluded)
     if not lines:
@@ -227,6 +231,18 @@ def main():
                 text = source[number - 1].strip() if number <= len(source) else ""
                 handle.write(f"{file_name}:{number}: {text}\n")
     print(f"missed lines and branches: {out / 'missed.txt'}")
+
+    # Excluded lines that some test reached, for review of each exclusion's reason. A checker function
+    # runs on every assertion evaluation, so its passing lines are reached and only its failing side is not.
+    raw_lines, _ = rtl_counts(out / "merged.info", defaultdict(set))
+    with open(out / "exclusions.txt", "w") as handle:
+        for number, file_name, _, _, reason in exclusion_rows:
+            row_lines = excluded_by_row[number][1]
+            measured = sorted(n for n in row_lines if n in raw_lines[file_name])
+            reached = [n for n in measured if raw_lines[file_name][n]]
+            handle.write(f"{args.exclusions}:{number} {file_name}: {len(row_lines)} lines, {len(measured)} "
+                         f"measured, {len(reached)} reached {reached if reached else ''}  ({reason})\n")
+    print(f"excluded lines, measured and reached: {out / 'exclusions.txt'}")
 
     # The plan's cover points: every bin of every covergroup declared in the cover file, with the
     # top-level and unit-bench counts apart and the benches that hit it
