@@ -237,6 +237,12 @@ module dh_tb_cover_cluster
         new_lo = int'(box_lo[axis]);
         new_hi = new_lo + int'(box_width[axis]) - 1;
         top = int'(axis_levels(modulation)) - 1;
+        // A box that is neither grown nor shrunk is the kept box itself. Anything else means the delays
+        // above no longer match the selector's stages, and the bins would count the wrong vectors.
+        if (!grow && !shrink && (new_lo != lo || new_hi != hi)) begin
+          $error("cover of the cluster box out of step: axis %0d box %0d..%0d, kept box %0d..%0d", axis,
+                 new_lo, new_hi, lo, hi);
+        end
         sizing = SIZE_KEPT;
         if (grow && new_hi > hi) sizing = (lo == 0) ? GROW_UP_AT_LOW_EDGE : GROW_UP;
         if (grow && new_lo < lo) sizing = (hi == top) ? GROW_DOWN_AT_HIGH_EDGE : GROW_DOWN;
