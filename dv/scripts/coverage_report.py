@@ -98,30 +98,51 @@ def merge(data, merged, info):
             fail(f"{command[0]} {command[1]} failed: {result.stderr.strip()[:300]}")
 
 
-def rtl_counts(info, excluded):
-    """Lines and branches of rtl/ from the lcov records, less the excluded lines."""
+def span_lines(fields):
+    """Source lines of one coverage point, from its span field (for example 213,215-218) or its line."""
+    lines = set()
+    for part in fields.get("S", fields["l"]).split(","):
+        first, _, last = part.partition("-")
+        if first:
+            lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def rtl_counts(merged, excluded):
+    """Lines, branches and cover properties of rtl/ from the merged data, less the excluded lines.
+
+    A line counts as hit when any line or branch point whose span holds it was hit. A branch is one arm
+    (if, else, case item, either side of ?:) that Verilator records as a branch point, identified by file,
+    line, column and kind, so that the same arm merges over every instance and build. The lcov form that
+    verilator_coverage writes is not used for branches, because it lists a line's several points as
+    branches and repeats them per instance, so its branch count grows with the number of testbenches."""
     lines = defaultdict(dict)
     branches = defaultdict(dict)
-    current = None
-    for record in info.read_text().splitlines():
-        if record.startswith("SF:"):
-            path = Path(record[3:])
-            if path.is_absolute():
-                path = path.resolve().relative_to(ROOT) if path.resolve().is_relative_to(ROOT) else path
-            current = str(path) if str(path).startswith("rtl/") else None
-        elif current is None:
+    properties = defaultdict(int)
+    for record in merged.read_text(errors="replace").splitlines():
+        found = re.match(r"C '(.*)' (\d+)$", record)
+        if not found:
             continue
-        elif record.startswith("DA:"):
-            number, count = record[3:].split(",")[:2]
-            if int(number) not in excluded[current]:
-                lines[current][int(number)] = max(lines[current].get(int(number), 0), int(count))
-        elif record.startswith("BRDA:"):
-            number, block, branch, count = record[5:].split(",")
-            if int(number) not in excluded[current]:
-                key = (int(number), block, branch)
-                hits = 0 if count == "-" else int(count)
-                branches[current][key] = max(branches[current].get(key, 0), hits)
-    return lines, branches
+        fields = fields_of(found.group(1))
+        path = Path(fields.get("f", ""))
+        if path.is_absolute():
+            path = path.resolve().relative_to(ROOT) if path.resolve().is_relative_to(ROOT) else path
+        file_name = str(path)
+        if not file_name.startswith("rtl/"):
+            continue
+        count = int(found.group(2))
+        kind = fields.get("t")
+        if kind == "user":
+            properties[(file_name, int(fields["l"]), fields.get("o", ""))] += count
+            continue
+        if kind not in ("line", "branch"):
+            continue
+        for number in span_lines(fields) - excluded[file_name]:
+            lines[file_name][number] = max(lines[file_name].get(number, 0), count)
+        if kind == "branch" and int(fields["l"]) not in excluded[file_name]:
+            key = (int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
+            branches[file_name][key] = max(branches[file_name].get(key, 0), count)
+    return lines, branches, properties
 
 
 def unit_totals(lines, branches):
@@ -190,13 +211,13 @@ def main():
     exclusion_rows = read_exclusions(exclusion_path)
     excluded, excluded_by_row = excluded_lines(exclusion_rows, args.exclusions)
 
-    lines, branches = rtl_counts(out / "merged.info", excluded)
+    lines, branches, properties = rtl_counts(out / "merged.dat", excluded)
     if not lines:
         fail("no RTL line coverage in the data")
     totals = unit_totals(lines, branches)
     top_totals = defaultdict(lambda: [0, 0, 0, 0])
     if top_data:
-        top_totals = unit_totals(*rtl_counts(out / "top_level.info", excluded))
+        top_totals = unit_totals(*rtl_counts(out / "top_level.dat", excluded)[:2])
     design = [sum(row[i] for row in totals.values()) for i in range(4)]
     top_design = [sum(row[i] for row in top_totals.values()) for i in range(4)]
 
@@ -234,7 +255,7 @@ def main():
 
     # Excluded lines that some test reached, for review of each exclusion's reason. A checker function
     # runs on every assertion evaluation, so its passing lines are reached and only its failing side is not.
-    raw_lines, _ = rtl_counts(out / "merged.info", defaultdict(set))
+    raw_lines = rtl_counts(out / "merged.dat", defaultdict(set))[0]
     with open(out / "exclusions.txt", "w") as handle:
         for number, file_name, _, _, reason in exclusion_rows:
             row_lines = excluded_by_row[number][1]
@@ -243,6 +264,15 @@ def main():
             handle.write(f"{args.exclusions}:{number} {file_name}: {len(row_lines)} lines, {len(measured)} "
                          f"measured, {len(reached)} reached {reached if reached else ''}  ({reason})\n")
     print(f"excluded lines, measured and reached: {out / 'exclusions.txt'}")
+
+    # The RTL's own cover properties, listed for review; they are neither lines nor branches
+    with open(out / "rtl_cover_properties.txt", "w") as handle:
+        for (file_name, number, name), count in sorted(properties.items()):
+            handle.write(f"{count:>10} {file_name}:{number} {name}\n")
+    unhit = sorted(f"{name} ({file_name}:{number})" for (file_name, number, name), count in properties.items()
+                   if not count)
+    print(f"RTL cover properties: {len(properties) - len(unhit)} of {len(properties)} hit"
+          + (f", not hit: {', '.join(unhit)}" if unhit else ""))
 
     # The plan's cover points: every bin of every covergroup declared in the cover file, with the
     # top-level and unit-bench counts apart and the benches that hit it
