@@ -263,6 +263,11 @@ def main():
             reached = [n for n in measured if raw_lines[file_name][n]]
             handle.write(f"{args.exclusions}:{number} {file_name}: {len(row_lines)} lines, {len(measured)} "
                          f"measured, {len(reached)} reached {reached if reached else ''}  ({reason})\n")
+            # A constant function runs only at elaboration, so a line of it reached at run time means the
+            # exclusion is wrong
+            if reached and reason.startswith("constant function"):
+                problems.append(f"{args.exclusions}:{number} excludes lines {reached} of {file_name}, "
+                                "which a test reached")
     print(f"excluded lines, measured and reached: {out / 'exclusions.txt'}")
 
     # The RTL's own cover properties, listed for review; they are neither lines nor branches
