@@ -237,7 +237,9 @@ def main():
         top = top_totals[unit]
         print(f"{unit:<14} {row[0]:>6}/{row[1]:<6} {percent(row[0], row[1]):>6.1f} "
               f"{row[2]:>6}/{row[3]:<6} {percent(row[2], row[3]):>6.1f}   "
-              f"{percent(top[0], top[1]):>7.1f} {percent(top[2], top[3]):>8.1f}")
+              f"{percent(top[0], top[1]):>7.1f} {percent(top[2], top[3]):>8.1f}"
+              + ("   below the target" if min(percent(row[0], row[1]), percent(row[2], row[3])) < args.target
+                 else ""))
     print(f"{'design':<14} {design[0]:>6}/{design[1]:<6} {percent(design[0], design[1]):>6.1f} "
           f"{design[2]:>6}/{design[3]:<6} {percent(design[2], design[3]):>6.1f}   "
           f"{percent(top_design[0], top_design[1]):>7.1f} {percent(top_design[2], top_design[3]):>8.1f}")
