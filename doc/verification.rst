@@ -46,6 +46,15 @@ TREADY or PREADY is high in reset.
    * - ``corner_channels``
      - a zero column, two equal columns, zero noise, saturated inputs, an estimate far outside the
        constellation
+   * - ``cluster_sizing``
+     - the gain thresholds and the edge-ratio threshold stepped through five settings (default, grow
+       everywhere, shrink everywhere, no removal, all four clusters removed), every modulation and mixed at
+       K = 12 and 4, then K = 1, where every used lane is clipped
+   * - ``far_estimate``
+     - y far outside the constellation over a scaled identity channel, one vector per quadrant, hard
+       decisions against exhaustive ML (``far_estimate_strong`` repeats it at gain 2.0, a known failure)
+   * - ``throughput_256qam``
+     - ``throughput_qpsk`` with 256-QAM on every stream
 
 Units
 -----
@@ -97,7 +106,10 @@ Coverage
 
 Every Verilator build of ``make test`` carries line, branch and user coverage counters, and every test
 writes its counts to ``build/coverage/data/``. ``make coverage`` merges them with ``verilator_coverage``
-and reports the lines and branches of ``rtl/`` per unit and for the whole design. The target is 90% of
+and reports the lines and branches of ``rtl/`` per unit and for the whole design. Branches are
+Verilator's branch points, merged by file, line, column and kind over every instance and build, so a
+branch counts once however many benches build its unit. The RTL's own cover properties are listed apart
+and are not part of the figure. The target is 90% of
 the lines and 90% of the branches of the whole design. Testbenches, models and the C model are not
 counted. The counts come from every unit bench and from the top level in the default 4x4 build. The
 top-level builds that run only in the team simulator add nothing.
@@ -135,6 +147,10 @@ was built into no Verilator run.
    * - ``k_cg``
      - K = 4, 12 and K_MAX
      - every accepted vector, from its configuration snapshot
+   * - ``layer_k_cg``
+     - K = 4, 12 and 16
+     - every vector's layer parameters in each tree layer; the K = 16 bin is hit only in the
+       ``tree_layer`` bench's K_MAX 16 build
    * - ``event_cg``
      - each channel beat error (CHAN_ALIGN, CHAN_ORDER, CHAN_TONE, CHAN_TLAST), a commit while vectors are
        in flight, ``s_y_tvalid_i`` held off because no output buffer entry is free
@@ -145,7 +161,9 @@ was built into no Verilator run.
    * - ``box_cg``
      - box widths of 2, 3 and 4 levels per axis, growth up and down, growth at the low and high edge of
        the constellation, growth blocked by a box that spans the axis, shrinking from either side
-     - the cluster selector's sizing stage, against the box of the kept clusters
+     - the cluster selector's removal stage, with the sizing inputs delayed to line up with it; a run
+       fails when a box that was neither grown nor shrunk differs from the kept box, which catches a bind
+       that is out of step
    * - ``removal_cg``
      - each of the four clusters removed, and all four removed (the fallback)
      - the cluster selector's removal stage
