@@ -45,6 +45,9 @@ endef
 TEAM_SIM_NAME = sim
 TEAM_SIM_RUN = $(POPPY) sim --top {top} --seed {seed} --cache {cache} {defines} -f {files} {dpi} {plusargs}
 TEAM_SIM_DPI = -sv_lib {lib}
+# Unit benches in two states from a random start, as Verilator runs them
+TEAM_SIM_UNIT_RUN = $(POPPY) sim --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {top} \
+  --cache {cache} {defines} -f {files} {dpi} {plusargs}
 
 TEAM_TOOLS = $(GATESYN) $(POPPY)
 TOOL_VERSIONS = $(GATESYN) $(LAYPNR) $(POPPY) $(EQCHECK)
