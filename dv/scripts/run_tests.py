@@ -1,6 +1,8 @@
 """Build and run the unit and top-level testbenches, one line per test and a closing count."""
 import argparse
+import contextlib
 import hashlib
+import itertools
 import os
 import re
 import shlex
@@ -36,6 +38,12 @@ CXX_OPT = {
     "kbest_sorter_k16": "-O1",
     "tree_layer": "-O1",
 }
+# Unit benches whose Verilator builds take as long as the top level's, started with it; a compile of at
+# least HEAVY_FILES generated files waits for half the cores rather than start on one
+HEAVY_BENCHES = ("tree_layer",)
+HEAVY_FILES = 8
+# Statements per generated C++ file and function, so that the large builds compile in parallel
+OUTPUT_SPLIT = 5000
 INCLUDE_DIR = "rtl"
 FAIL_LINE = re.compile(r"%Error|Error:|\bERROR\b|assert\w*\W.*\bfail|\bfail\w*\W.*\bassert", re.IGNORECASE)
 PASS_LINE = re.compile(r"^TEST PASSED", re.MULTILINE)
@@ -164,6 +172,37 @@ def load_known_failures():
     return known
 
 
+class Cores:
+    """The machine's cores, shared by conversions, C++ compiles and test runs. Requests are served by rank
+    (the build's place in the plan), then in order of arrival, so a large compile that waits for several
+    cores is not passed by short runs."""
+
+    def __init__(self, total):
+        self.total = total
+        self.free = total
+        self.queue = []
+        self.arrivals = itertools.count()
+        self.condition = threading.Condition()
+
+    @contextlib.contextmanager
+    def hold(self, most, least=1, rank=0):
+        ticket = (rank, next(self.arrivals))
+        with self.condition:
+            self.queue.append(ticket)
+            while min(self.queue) != ticket or self.free < least:
+                self.condition.wait()
+            count = min(most, self.free)
+            self.free -= count
+            self.queue.remove(ticket)
+            self.condition.notify_all()
+        try:
+            yield count
+        finally:
+            with self.condition:
+                self.free += count
+                self.condition.notify_all()
+
+
 class Runner:
     def __init__(self, args):
         self.args = args
@@ -177,6 +216,7 @@ class Runner:
         self.team_name = os.environ.get("TEAM_SIM_NAME", "")
         self.coverage_dir = Path(args.coverage).resolve() if args.coverage else None
         self.known = load_known_failures()
+        self.cores = Cores(max(1, args.jobs))
 
     def report(self, name, passed, detail):
         # A listed known failure still runs and is shown, but does not fail the run
@@ -224,19 +264,15 @@ class Runner:
         words = [f"+define+{name}={value}" if value else f"+define+{name}" for name, value in defines.items()]
         return words + [f"+incdir+{INCLUDE_DIR}"]
 
-    def log_build(self, bench, build, simulator, seconds, cpu, work):
-        """One line per build on the console and in build_times.tsv beside the builds: wall and CPU seconds,
-        and Verilator's own phases."""
-        phases = ""
-        log = work / "build.log"
-        if log.exists():
-            found = re.search(r"Walltime [0-9.]+ s \(([^)]*)\)", log.read_text(errors="replace"))
-            phases = found.group(1) if found else ""
+    def log_build(self, bench, build, simulator, phases):
+        """One line per build on the console and in build_times.tsv beside the builds: wall and CPU seconds
+        of the conversion and of the C++ compile, and the cores the compile had."""
+        text = "  ".join(f"{name} {wall:.0f} s (CPU {cpu:.0f} s)" for name, wall, cpu in phases["steps"])
         with self.lock:
-            print(f"BUILD {bench.name}@{build} [{simulator}] {seconds:.0f} s, CPU {cpu:.0f} s"
-                  f"{'  (' + phases + ')' if phases else ''}", flush=True)
+            print(f"BUILD {bench.name}@{build} [{simulator}] {text}, {phases['cores']} cores", flush=True)
             with open(self.build_root / "build_times.tsv", "a") as handle:
-                handle.write(f"{bench.name}\t{build}\t{simulator}\t{seconds:.1f}\t{cpu:.1f}\t{phases}\n")
+                cells = [f"{wall:.1f}\t{cpu:.1f}" for _, wall, cpu in phases["steps"]]
+                handle.write(f"{bench.name}\t{build}\t{simulator}\t" + "\t".join(cells) + f"\t{phases['cores']}\n")
 
     def key_of(self, bench, defines, simulator, extra):
         digest = hashlib.sha256()
@@ -274,15 +310,21 @@ class Runner:
             raise RuntimeError(f"DPI library link failed, see {work / 'ld.log'}")
         return objects, library
 
+    def cxx_level(self, bench, build):
+        return CXX_OPT.get(f"{bench.name}@{build}", CXX_OPT.get(bench.name, CXX_OPT_DEFAULT))
+
     def verilator_options(self, bench, build):
         """Options of a Verilator build; one build serves both the tests and the coverage figure."""
-        level = CXX_OPT.get(f"{bench.name}@{build}", CXX_OPT.get(bench.name, CXX_OPT_DEFAULT))
-        options = ["--timing", "--assert", "-Wno-fatal", "--x-initial", "unique", "--x-assign", "unique"]
+        level = self.cxx_level(bench, build)
+        options = [
+            "--timing", "--assert", "-Wno-fatal", "--x-initial", "unique", "--x-assign", "unique",
+            "--output-split", str(OUTPUT_SPLIT), "--output-split-cfuncs", str(OUTPUT_SPLIT),
+        ]
         if self.coverage_dir:
             options += ["--coverage-line", "--coverage-user"]
-        return options + ["-CFLAGS", level, "-MAKEFLAGS", f"OPT_FAST={level} OPT_SLOW={level} OPT_GLOBAL={level}"]
+        return options + ["-CFLAGS", level]
 
-    def compile(self, bench, build, simulator, threads):
+    def compile(self, bench, build, simulator, rank=0):
         """Build once per (testbench, build, simulator); returns a dict with what a run needs."""
         defines = dict(self.builds[build])
         defines.update(bench.defines)
@@ -298,19 +340,37 @@ class Runner:
             if work.exists():
                 shutil.rmtree(work)
             work.mkdir(parents=True)
-            started = time.monotonic()
-            objects, _ = self.build_dpi(bench, defines, work)
-            command = [
-                "verilator", "--binary", "--top-module", bench.top, "-Mdir", work / "obj", "-o", "sim",
-                "-j", str(threads), *self.verilator_options(bench, build),
-                *self.define_words(defines), "-f", bench.files, *objects,
-            ]
-            status, timed_out, cpu = self.run(command, work / "build.log", self.args.compile_timeout)
+            with self.cores.hold(1, rank=rank):
+                objects, _ = self.build_dpi(bench, defines, work)
+
+                # Conversion, on one core
+                command = [
+                    "verilator", "--cc", "--exe", "--main", "--top-module", bench.top, "-Mdir", work / "obj",
+                    "-o", "sim", *self.verilator_options(bench, build), *self.define_words(defines),
+                    "-f", bench.files, *objects,
+                ]
+                started = time.monotonic()
+                status, timed_out, cpu = self.run(command, work / "build.log", self.args.compile_timeout)
+                steps = [("convert", time.monotonic() - started, cpu)]
+                if status != 0:
+                    raise RuntimeError(f"build {'timed out' if timed_out else 'failed'}, see {work / 'build.log'}")
+
+            # C++ compile, over as many cores as the split files can use
+            sources = len(list((work / "obj").glob("*.cpp")))
+            most = max(1, min(self.cores.total, sources))
+            least = min(most, max(1, self.cores.total // 2)) if sources >= HEAVY_FILES else 1
+            with self.cores.hold(most, least=least, rank=rank) as cores:
+                level = self.cxx_level(bench, build)
+                command = [
+                    os.environ.get("MAKE", "make"), "-C", work / "obj", "-f", f"V{bench.top}.mk", "-j", str(cores),
+                    f"OPT_FAST={level}", f"OPT_SLOW={level}", f"OPT_GLOBAL={level}",
+                ]
+                started = time.monotonic()
+                status, timed_out, cpu = self.run(command, work / "compile.log", self.args.compile_timeout)
+                steps.append(("compile", time.monotonic() - started, cpu))
             if status != 0 or not info["binary"].exists():
-                raise RuntimeError(
-                    f"build {'timed out' if timed_out else 'failed'}, see {work / 'build.log'}"
-                )
-            self.log_build(bench, build, simulator, time.monotonic() - started, cpu, work)
+                raise RuntimeError(f"build {'timed out' if timed_out else 'failed'}, see {work / 'compile.log'}")
+            self.log_build(bench, build, simulator, {"steps": steps, "cores": cores})
         else:
             if stamp.exists() and stamp.read_text() == key:
                 info["library"] = work / "libdpi.so" if bench.csrc else None
@@ -327,7 +387,7 @@ class Runner:
     def seed_of(self, label):
         return zlib.crc32(label.encode()) % 1000000 + 1
 
-    def run_test(self, bench, name, build, plusargs, simulator, info):
+    def run_test(self, bench, name, build, plusargs, simulator, info, rank=0):
         label = f"{bench.name}/{name}" + (f"@{build}" if build != DEFAULT_BUILD else "")
         label += f" [{simulator}]"
         seed = self.seed_of(f"{bench.name}/{name}/{build}")
@@ -352,10 +412,11 @@ class Runner:
                 "plusargs": " ".join(shlex.quote(p) for p in plusargs),
             }
             command = shlex.split(self.team_run.format(**fields))
-        started = time.monotonic()
         # The team simulator compiles at every run, so its runs get their own limit
         timeout = self.args.timeout if simulator == "verilator" else self.args.team_timeout
-        status, timed_out, _ = self.run(command, log, timeout)
+        with self.cores.hold(1, rank=rank):
+            started = time.monotonic()
+            status, timed_out, _ = self.run(command, log, timeout)
         elapsed = time.monotonic() - started
         text = log.read_text(errors="replace")
         body = text.split("\n", 1)[1] if "\n" in text else ""
@@ -406,38 +467,50 @@ class Runner:
                         print(f"NOT RUN {label} [verilator] ({VERILATOR_TOP_SKIP[build]})", flush=True)
                         continue
                     plan.setdefault((bench, build, simulator), []).append((name, plusargs))
-        # Longest first: top-level builds (which get every core), team simulator runs, then unit builds by
-        # the size of their sources
+        # Longest first: the Verilator top-level builds, the heavy unit benches, the team simulator's runs
+        # (which compile at every run), then the other unit benches. Within each group the estimate of a
+        # build's work is the size of its sources, scaled by the antennas, survivors and candidates it unrolls.
         def cost(item):
-            bench, _, simulator = item[0]
+            bench, build, simulator = item[0]
+            defines = dict(self.builds.get(build, {}))
+            defines.update(bench.defines)
             size = sum(path.stat().st_size for path in files_of(bench.files) if path.exists())
-            return (not bench.is_top, simulator == "verilator", -size)
+            scale = 1.0
+            for name, default in (("DH_N_ANT", 4), ("DH_K_MAX", 12), ("DH_N_CAND", 16)):
+                try:
+                    scale *= int(defines.get(name, default)) / default
+                except ValueError:
+                    pass
+            if bench.is_top and simulator == "verilator":
+                return (0, -size * scale)
+            if bench.is_top:
+                return (2, -size * len(item[1]))
+            return (1 if bench.name in HEAVY_BENCHES else 3, -size * scale)
 
         plan = dict(sorted(plan.items(), key=cost))
 
-        jobs = self.args.jobs
-        threads = max(1, jobs // max(1, min(len(plan), jobs)))
-        with ThreadPoolExecutor(max_workers=jobs) as compile_pool, ThreadPoolExecutor(max_workers=jobs) as run_pool:
-            def compile_and_queue(bench, build, simulator, tests):
+        with ThreadPoolExecutor(max_workers=len(plan) or 1) as compile_pool, \
+                ThreadPoolExecutor(max_workers=4 * self.cores.total) as run_pool:
+            def compile_and_queue(rank, bench, build, simulator, tests):
                 try:
                     if build not in self.builds:
                         raise RuntimeError(f"unknown build {build}")
                     if simulator == "verilator" and shutil.which("verilator") is None:
                         raise RuntimeError("verilator not found")
-                    info = self.compile(bench, build, simulator, jobs if bench.is_top else threads)
+                    info = self.compile(bench, build, simulator, rank)
                 except (OSError, RuntimeError, subprocess.SubprocessError) as error:
                     for name, _ in tests:
                         label = f"{bench.name}/{name}" + (f"@{build}" if build != DEFAULT_BUILD else "")
                         self.report(f"{label} [{simulator}]", False, f"({error})")
                     return []
                 return [
-                    run_pool.submit(self.run_test, bench, name, build, plusargs, simulator, info)
+                    run_pool.submit(self.run_test, bench, name, build, plusargs, simulator, info, rank)
                     for name, plusargs in tests
                 ]
 
             compile_futures = [
-                compile_pool.submit(compile_and_queue, bench, build, simulator, tests)
-                for (bench, build, simulator), tests in plan.items()
+                compile_pool.submit(compile_and_queue, rank, bench, build, simulator, tests)
+                for rank, ((bench, build, simulator), tests) in enumerate(plan.items())
             ]
             for future in compile_futures:
                 for run_future in future.result():
