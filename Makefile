@@ -38,7 +38,7 @@ help:
 	@echo "make coverage line and branch coverage of rtl/ and the plan's cover points, from make test's builds"
 	@echo "make elab   synthesis lint of the default build"
 	@echo "make synth  synthesis of the default build at the slow corner"
-	@echo "make ci     lint, test, elab, formal and mutants with one closing count"
+	@echo "make ci     lint, test, elab, coverage, formal and mutants with one closing count"
 	@echo "make formal every proof under dv/formal, and the same properties as assertions in the simulator"
 	@echo "make mutants the mutant table's rows of the units in dv/mutants/units.txt"
 
@@ -58,18 +58,27 @@ ifeq ($(PARTIAL),1)
 	done
 endif
 
+# The builds are linted at once, each on its own core, and their logs printed in order
 lint: partial-lists
 	@command -v verilator >/dev/null || { echo "ERROR: verilator not found"; exit 1; }
 	@command -v slang >/dev/null || { echo "ERROR: slang not found"; exit 1; }
-	@failed=""; \
+	@rm -rf $(BUILD)/lint; mkdir -p $(BUILD)/lint; \
 	for build in $(LINT_BUILDS); do \
 	  list=$(BUILD)/partial/build_$$build.f; [ "$(PARTIAL)" = 1 ] || list=rtl/build_$$build.f; \
-	  echo "== Verilator -Wall, build $$build, top $(TOP)"; \
-	  verilator --lint-only --quiet-stats -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $$list $(MODEL_FILES) \
-	    || failed="$$failed verilator:$$build"; \
-	  echo "== slang, build $$build, top $(TOP)"; \
-	  slang --quiet --error-limit 50 -Werror --top $(TOP) -f $$list $(MODEL_FILES) \
-	    || failed="$$failed slang:$$build"; \
+	  ( bad=""; begin=$$(date +%s); \
+	    echo "== Verilator -Wall, build $$build, top $(TOP)"; \
+	    verilator --lint-only --quiet-stats -Wall $(LINT_VERILATOR_FLAGS) -Mdir $(BUILD)/lint/obj_$$build \
+	      --top-module $(TOP) $(LINT_WAIVERS) -f $$list $(MODEL_FILES) || bad="$$bad verilator:$$build"; \
+	    echo "== slang, build $$build, top $(TOP)"; \
+	    slang --quiet --error-limit 50 -Werror --top $(TOP) -f $$list $(MODEL_FILES) || bad="$$bad slang:$$build"; \
+	    echo "== build $$build linted in $$(( $$(date +%s) - begin )) s"; \
+	    echo "done$$bad" > $(BUILD)/lint/$$build.status ) > $(BUILD)/lint/$$build.log 2>&1 </dev/null & \
+	done; \
+	wait; failed=""; \
+	for build in $(LINT_BUILDS); do \
+	  cat $(BUILD)/lint/$$build.log; \
+	  status=$$(cat $(BUILD)/lint/$$build.status 2>/dev/null); \
+	  case "$$status" in done*) failed="$$failed$${status#done}" ;; *) failed="$$failed $$build" ;; esac; \
 	done; \
 	if [ -n "$$failed" ]; then echo "ERROR: lint failed:$$failed"; exit 1; fi; \
 	echo "lint: clean on $(LINT_BUILDS)"
@@ -109,15 +118,16 @@ elab: partial-lists
 synth: partial-lists
 	$(SYNTH_RECIPE)
 
-# Lint, elab, the proofs and the mutant run count as one test each beside every simulation.
-# Lint, elab and the proofs are mostly single-threaded, so they run beside the simulations and fill the
-# cores that the builds leave idle; their logs are printed once the simulations end. Coverage is not yet
-# part of this target (see the README's known issues).
-CI_BESIDE_TEST = lint elab formal
+# Lint, elab, the proofs, the coverage figure and the mutant run count as one test each beside every
+# simulation. The simulations carry coverage counters, so the coverage report needs no builds of its own.
+# Lint, elab and the proofs are mostly single-threaded: they start first and fill the cores that the builds
+# leave idle, and the proofs, the longest of them, run on beside the mutants. Their logs are printed at the
+# end.
+CI_BESIDE_TEST = formal lint elab
 
 ci:
 	@mkdir -p $(BUILD)/ci
-	@rm -f $(BUILD)/ci/*.result $(BUILD)/ci/*.log $(BUILD)/ci/times.txt
+	@rm -rf $(BUILD)/ci/*.result $(BUILD)/ci/*.log $(BUILD)/ci/times.txt $(COVERAGE_DATA)
 	@for check in $(CI_BESIDE_TEST); do \
 	  ( begin=$$(date +%s); \
 	    if $(MAKE) --no-print-directory $$check > $(BUILD)/ci/$$check.log 2>&1 </dev/null; then state=PASS; \
@@ -126,19 +136,26 @@ ci:
 	    echo "$$check $$(( $$(date +%s) - begin )) s" >> $(BUILD)/ci/times.txt ) & \
 	done; \
 	begin=$$(date +%s); \
-	$(MAKE) --no-print-directory test TEST_ARGS="--no-summary --results $(BUILD)/ci/test.result $(TEST_ARGS)" || true; \
+	$(MAKE) --no-print-directory test COVERAGE=1 \
+	  TEST_ARGS="--no-summary --results $(BUILD)/ci/test.result $(TEST_ARGS)" || true; \
 	echo "test $$(( $$(date +%s) - begin )) s" >> $(BUILD)/ci/times.txt; \
+	begin=$$(date +%s); \
+	if $(MAKE) --no-print-directory coverage-report; then echo "PASS coverage"; else echo "FAIL coverage"; fi \
+	  | tee /dev/stderr | tail -n 1 > $(BUILD)/ci/coverage.result; \
+	echo "coverage $$(( $$(date +%s) - begin )) s" >> $(BUILD)/ci/times.txt; \
+	begin=$$(date +%s); \
+	if $(MAKE) --no-print-directory mutants; then echo "PASS mutants"; else echo "FAIL mutants"; fi \
+	  | tee /dev/stderr | tail -n 1 > $(BUILD)/ci/mutants.result; \
+	echo "mutants $$(( $$(date +%s) - begin )) s" >> $(BUILD)/ci/times.txt; \
 	wait; \
 	for check in $(CI_BESIDE_TEST); do \
 	  echo "== $$check"; cat $(BUILD)/ci/$$check.log; cat $(BUILD)/ci/$$check.result 2>/dev/null; \
 	done
-	@begin=$$(date +%s); \
-	if $(MAKE) --no-print-directory mutants; then echo "PASS mutants"; else echo "FAIL mutants"; fi \
-	  | tee /dev/stderr | tail -n 1 > $(BUILD)/ci/mutants.result; \
-	echo "mutants $$(( $$(date +%s) - begin )) s" >> $(BUILD)/ci/times.txt
 	@echo "== wall-clock seconds per check"; cat $(BUILD)/ci/times.txt
+	@echo "== build seconds, conversion and C++ compile (wall, CPU), and the compile's cores"; \
+	  cat $(BUILD)/sim/build_times.tsv 2>/dev/null || true
 	@$(PYTHON) dv/scripts/summary.py $(BUILD)/ci/lint.result $(BUILD)/ci/test.result \
-	  $(BUILD)/ci/elab.result $(BUILD)/ci/formal.result $(BUILD)/ci/mutants.result
+	  $(BUILD)/ci/elab.result $(BUILD)/ci/coverage.result $(BUILD)/ci/formal.result $(BUILD)/ci/mutants.result
 
 # Proofs, each failing on a failed or undecided property, then the benches that hold the same properties
 # as concurrent assertions, in the team simulator
@@ -186,14 +203,18 @@ formal:
 	done; \
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
-# Mutants of the units whose tests pass, each in a copy of the repository under $(BUILD)/mutants
+# Mutants of the units whose tests pass, each in a copy of the repository under $(BUILD)/mutants. The tree
+# layer's rows run in the team simulator, which compiles that bench in about a minute where Verilator takes
+# twenty.
 MUTANT_TIMEOUT ?= 900
+MUTANT_TEAM_BENCHES ?= tree_layer
 
 mutants:
 	@test -f dv/mutants/mutants.tsv || \
 	  { echo "ERROR: no mutant table dv/mutants/mutants.tsv"; echo "0 passed, 1 failed"; exit 1; }
-	@TEAM_SIM_RUN='$(TEAM_SIM_RUN)' TEAM_SIM_DPI='$(TEAM_SIM_DPI)' \
-	  bash dv/mutants/run.sh --units dv/mutants/units.txt --jobs $(NPROC) --timeout $(MUTANT_TIMEOUT) all
+	@TEAM_SIM_RUN='$(TEAM_SIM_RUN)' TEAM_SIM_UNIT_RUN='$(TEAM_SIM_UNIT_RUN)' TEAM_SIM_DPI='$(TEAM_SIM_DPI)' \
+	  bash dv/mutants/run.sh --units dv/mutants/units.txt --team-benches '$(MUTANT_TEAM_BENCHES)' \
+	  --jobs $(NPROC) --timeout $(MUTANT_TIMEOUT) all
 
 print-team-tools:
 	@echo $(TEAM_TOOLS)

@@ -4,10 +4,14 @@
 #
 # A mutant is killed when its test fails by a check, an assertion or the testbench's watchdog. A test
 # that passes leaves it survived. A build error and a wall-clock time-out are no kill. Unit tests run
-# through dv/scripts/run_tests.py; top-level tests run in the team simulator from TEAM_SIM_RUN and
-# TEAM_SIM_DPI (set by make), because the top level takes too long to build for each mutant otherwise.
+# through dv/scripts/run_tests.py; top-level tests, and the tests of the unit benches named by
+# --team-benches, run in the team simulator from TEAM_SIM_RUN, TEAM_SIM_UNIT_RUN and TEAM_SIM_DPI (set by
+# make), because those benches take Verilator far longer to build for each mutant. Each test that the
+# team simulator runs for a row is first run once on the unchanged RTL, and a row counts as killed there
+# only if that control run passed.
 #
-# Usage: dv/mutants/run.sh [--table FILE] [--units FILE] [--jobs N] [--timeout S] [all | ID...]
+# Usage: dv/mutants/run.sh [--table FILE] [--units FILE] [--team-benches LIST] [--jobs N] [--timeout S]
+#                          [all | ID...]
 #   --units FILE  run only the rows whose unit is listed in FILE (one unit a line); in a run of all rows
 #                 a row of a unit not listed counts as failed
 set -uo pipefail
@@ -18,7 +22,9 @@ cd "$root"
 table=dv/mutants/mutants.tsv
 units_file=""
 TEAM_SIM_RUN=${TEAM_SIM_RUN:-}
+TEAM_SIM_UNIT_RUN=${TEAM_SIM_UNIT_RUN:-}
 TEAM_SIM_DPI=${TEAM_SIM_DPI:-}
+team_benches=""
 jobs=$(nproc 2>/dev/null || echo 2)
 timeout=600
 ids=()
@@ -27,11 +33,13 @@ while [ $# -gt 0 ]; do
   case "$1" in
     --table) table=$2; shift 2 ;;
     --units) units_file=$2; shift 2 ;;
+    --team-benches) team_benches=$(echo "$2" | tr ',' ' '); shift 2 ;;
     --jobs) jobs=$2; shift 2 ;;
     --timeout) timeout=$2; shift 2 ;;
     all) shift ;;
     M*) ids+=("$1"); shift ;;
-    *) echo "usage: $0 [--table FILE] [--units FILE] [--jobs N] [--timeout S] [all | ID...]" >&2; exit 2 ;;
+    *) echo "usage: $0 [--table FILE] [--units FILE] [--team-benches LIST] [--jobs N] [--timeout S] [all | ID...]" >&2
+       exit 2 ;;
   esac
 done
 
@@ -79,51 +87,93 @@ if [ ! -s "$selected" ]; then
   exit 1
 fi
 
-# Top-level test in the team simulator, in the current folder; prints one runner-style result line
-run_top() {
-  local name=$1 work=build/team line plusargs defines flags source object objects=() vltstd command status
+# A test of the top level or of a unit bench in the team simulator, in the current folder; prints one
+# runner-style result line. Unit benches run in two states from a random start, as Verilator runs them.
+run_team() {
+  local bench=$1 name=$2 work=build/team folder tests template top line plusargs defines flags source object
+  local objects=() vltstd command status
+  if [ "$bench" = top ]; then
+    folder=dv/tb top=tb_dh_mimo_top template=$TEAM_SIM_RUN
+  else
+    folder=dv/unit/$bench top=tb_$bench template=$TEAM_SIM_UNIT_RUN
+  fi
   mkdir -p "$work"
-  line=$(sed 's/#.*//' dv/tb/tests.txt | awk -v name="$name" '$1 == name')
+  line=$(sed 's/#.*//' "$folder/tests.txt" | awk -v name="$name" '$1 == name')
   if [ -z "$line" ]; then
-    echo "FAIL top/$name (no such test)"
+    echo "FAIL $bench/$name (no such test)"
     return
   fi
-  plusargs=$(echo "$line" | cut -d' ' -f2-)
+  plusargs=$(echo "$line" | cut -s -d' ' -f2-)
   defines=$(grep -h '^+define+' rtl/build_4x4.f | tr '\n' ' ')
+  if [ -f "$folder/defines.f" ]; then
+    defines="$defines $(sed 's#//.*##' "$folder/defines.f" | grep '^+define+' | tr '\n' ' ')"
+  fi
   vltstd=$(verilator --getenv VERILATOR_ROOT)/include/vltstd
   flags=(-O2 -std=gnu11 -fPIC "-I$vltstd" -Idv/cmodel)
   for define in $defines; do
     flags+=("-D${define#+define+}")
   done
-  for source in $(sed 's#//.*##' dv/tb/csrc.f); do
-    object=$work/$(basename "$source" .c).o
-    cc "${flags[@]}" -c "$source" -o "$object" || { echo "FAIL top/$name (build failed: C model)"; return; }
-    objects+=("$object")
-  done
-  cc -shared -o "$work/libdpi.so" "${objects[@]}" || { echo "FAIL top/$name (build failed: DPI library)"; return; }
+  if [ -f "$folder/csrc.f" ]; then
+    for source in $(sed 's#//.*##' "$folder/csrc.f"); do
+      object=$work/$(basename "$source" .c).o
+      cc "${flags[@]}" -c "$source" -o "$object" || { echo "FAIL $bench/$name (build failed: C model)"; return; }
+      objects+=("$object")
+    done
+    cc -shared -o "$work/libdpi.so" "${objects[@]}" || { echo "FAIL $bench/$name (build failed: DPI library)"; return; }
+  fi
 
-  command=${TEAM_SIM_RUN//\{top\}/tb_dh_mimo_top}
+  command=${template//\{top\}/$top}
   command=${command//\{seed\}/1}
   command=${command//\{cache\}/$work/cache}
   command=${command//\{defines\}/$defines +incdir+rtl}
-  command=${command//\{files\}/dv/tb/files.f}
-  command=${command//\{dpi\}/${TEAM_SIM_DPI//\{lib\}/$work/libdpi}}
+  command=${command//\{files\}/$folder/files.f}
+  if [ ${#objects[@]} -gt 0 ]; then
+    command=${command//\{dpi\}/${TEAM_SIM_DPI//\{lib\}/$work/libdpi}}
+  else
+    command=${command//\{dpi\}/}
+  fi
   command=${command//\{plusargs\}/$plusargs}
+
+  # A unit bench prints no line of its own at its start, so its elaboration is checked first
+  if [ "$bench" != top ] && ! timeout "$timeout" $command --lint-only > "$work/$name.elab.log" 2>&1 </dev/null; then
+    echo "FAIL $bench/$name (build failed, see $work/$name.elab.log)"
+    return
+  fi
   timeout "$timeout" $command > "$work/$name.log" 2>&1 </dev/null
   status=$?
   if [ "$status" -eq 124 ]; then
-    echo "FAIL top/$name (time-out after $timeout s)"
-  elif ! grep -q '^test ' "$work/$name.log"; then
-    echo "FAIL top/$name (build failed, see $work/$name.log)"
+    echo "FAIL $bench/$name (time-out after $timeout s)"
+  elif [ "$bench" = top ] && ! grep -q '^test ' "$work/$name.log"; then
+    echo "FAIL $bench/$name (build failed, see $work/$name.log)"
   elif [ "$status" -eq 0 ] && grep -q '^TEST PASSED' "$work/$name.log" &&
     ! grep -E -q -i '%Error|Error:|\bERROR\b' "$work/$name.log"; then
-    echo "PASS top/$name"
+    echo "PASS $bench/$name"
   else
-    echo "FAIL top/$name (exit status $status, see $work/$name.log)"
+    echo "FAIL $bench/$name (exit status $status, see $work/$name.log)"
     false
   fi
 }
-export -f run_top
+export -f run_team
+
+# Whether a row's test runs in the team simulator
+in_team() {
+  local bench=${1%%/*} listed
+  [ "$bench" = top ] && return 0
+  for listed in $team_benches; do
+    [ "$bench" = "$listed" ] && return 0
+  done
+  return 1
+}
+
+# The unchanged RTL against one test that the team simulator runs for some row
+run_control() {
+  local test=$1 copy=$out/control/${1//\//-} result
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  git archive HEAD | tar -xf - -C "$copy"
+  result=$(cd "$copy" && run_team "${test%%/*}" "${test#*/}" 2>&1 | tail -n 1)
+  echo "$result" > "$copy/result"
+}
 
 # A line's text with runs of blanks squeezed to one space and trimmed
 squeeze() {
@@ -166,8 +216,8 @@ run_one() {
   bench=${test%%/*}
   name=${test#*/}
   log=$copy/run.log
-  if [ "$bench" = top ]; then
-    (cd "$copy" && run_top "$name") > "$log" 2>&1
+  if in_team "$test"; then
+    (cd "$copy" && run_team "$bench" "$name") > "$log" 2>&1
   else
     (cd "$copy" && python3 dv/scripts/run_tests.py --jobs 1 --timeout "$timeout" --build-dir build/sim \
       --only "^${bench}\$" --filter "^${bench}/${name}\$") > "$log" 2>&1
@@ -202,25 +252,59 @@ run_one() {
     fi
   fi
 }
-export -f run_one
-export out timeout root TEAM_SIM_RUN TEAM_SIM_DPI
+export -f run_one in_team run_control
+export out timeout root team_benches TEAM_SIM_RUN TEAM_SIM_UNIT_RUN TEAM_SIM_DPI
 
-if grep -q $'\ttop/' "$selected" && [ -z "${TEAM_SIM_RUN:-}" ]; then
-  echo "ERROR: top-level rows need the team simulator's command (TEAM_SIM_RUN, set by make)"
+# Tests that the team simulator runs, each with its control run
+team_tests=$(cut -f8 "$selected" | sort -u | while read -r test; do in_team "$test" && echo "$test"; done)
+if [ -n "$team_tests" ] && { [ -z "$TEAM_SIM_RUN" ] || [ -z "$TEAM_SIM_UNIT_RUN" ]; }; then
+  echo "ERROR: rows in the team simulator need its commands (TEAM_SIM_RUN and TEAM_SIM_UNIT_RUN, set by make)"
   exit 1
 fi
 
-# Each row runs in the background, at most jobs at once
-running=0
+# The control runs and the team simulator's rows first, as they take longest, then the rest; each in the
+# background, at most jobs at once
+ordered=$(mktemp)
+trap 'rm -f "$selected" "$unlisted" "$ordered"' EXIT
 while IFS=$'\t' read -r id unit file line class old new test; do
-  run_one "$id" "$unit" "$file" "$line" "$old" "$new" "$test" &
+  if in_team "$test"; then rank=1; else rank=2; fi
+  printf '%s\trow\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$rank" "$id" "$unit" "$file" "$line" "$class" "$old" "$new" "$test"
+done < "$selected" | sort -s -t$'\t' -k1,1n > "$ordered.rows"
+{
+  for test in $team_tests; do
+    printf '0\tcontrol\t%s\n' "$test"
+  done
+  cat "$ordered.rows"
+} > "$ordered"
+rm -f "$ordered.rows"
+
+running=0
+while IFS=$'\t' read -r rank kind id unit file line class old new test; do
+  if [ "$kind" = control ]; then
+    run_control "$id" &
+  else
+    run_one "$id" "$unit" "$file" "$line" "$old" "$new" "$test" &
+  fi
   running=$((running + 1))
   if [ "$running" -ge "$jobs" ]; then
     wait -n
     running=$((running - 1))
   fi
-done < "$selected"
+done < "$ordered"
 wait
+
+# A row in the team simulator is killed only where its test passed on the unchanged RTL there
+for test in $team_tests; do
+  control=$(cat "$out/control/${test//\//-}/result" 2>/dev/null)
+  echo "control ${control:-FAIL $test (no result)}"
+  if [[ "$control" != PASS* ]]; then
+    while IFS=$'\t' read -r id unit file line class old new row_test; do
+      if [ "$row_test" = "$test" ] && [ "$(cat "$out/$id/result" 2>/dev/null)" = killed ]; then
+        echo "control-failed" > "$out/$id/result"
+      fi
+    done < "$selected"
+  fi
+done
 
 # A waived survivor (dv/mutants/waivers.tsv: id, reason) whose equivalence proof passed counts neither way;
 # any other outcome of a waived row still counts
