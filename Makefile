@@ -67,7 +67,7 @@ lint: partial-lists
 	  list=$(BUILD)/partial/build_$$build.f; [ "$(PARTIAL)" = 1 ] || list=rtl/build_$$build.f; \
 	  ( bad=""; begin=$$(date +%s); \
 	    echo "== Verilator -Wall, build $$build, top $(TOP)"; \
-	    verilator --lint-only --quiet-stats -Wall $(LINT_VERILATOR_FLAGS) -Mdir $(BUILD)/lint/obj_$$build \
+	    verilator --lint-only --quiet-stats -Wall -Mdir $(BUILD)/lint/obj_$$build \
 	      --top-module $(TOP) $(LINT_WAIVERS) -f $$list $(MODEL_FILES) || bad="$$bad verilator:$$build"; \
 	    echo "== slang, build $$build, top $(TOP)"; \
 	    slang --quiet --error-limit 50 -Werror --top $(TOP) -f $$list $(MODEL_FILES) || bad="$$bad slang:$$build"; \
@@ -95,7 +95,8 @@ test:
 	@command -v verilator >/dev/null || { echo "ERROR: verilator not found"; exit 1; }
 	@[ "$(TEAM_SIM)" != 1 ] || command -v $(firstword $(TEAM_SIM_RUN)) >/dev/null || \
 	  { echo "ERROR: the team simulator is not found"; exit 1; }
-	@TEAM_SIM_RUN='$(TEAM_SIM_RUN)' TEAM_SIM_DPI='$(TEAM_SIM_DPI)' TEAM_SIM_NAME='$(TEAM_SIM_NAME)' \
+	@TEAM_SIM_RUN='$(TEAM_SIM_RUN)' TEAM_SIM_UNIT_RUN='$(TEAM_SIM_UNIT_RUN)' TEAM_SIM_DPI='$(TEAM_SIM_DPI)' \
+	  TEAM_SIM_NAME='$(TEAM_SIM_NAME)' \
 	  $(PYTHON) dv/scripts/run_tests.py --jobs $(NPROC) --timeout $(TEST_TIMEOUT) --team-timeout $(TEAM_SIM_TIMEOUT) \
 	  $(if $(filter 1,$(TEAM_SIM)),--team-sim) $(if $(filter 1,$(COVERAGE)),--coverage $(COVERAGE_DATA)) --build-dir $(BUILD)/sim $(TEST_ARGS)
 

@@ -27,6 +27,13 @@ VERILATOR_TOP_SKIP = {
     "4x4_k16": "each extra top-level build costs Verilator minutes of conversion; the team simulator runs it",
     "4x4_c9": "each extra top-level build costs Verilator minutes of conversion; the team simulator runs it",
 }
+# Unit builds whose tests run in the team simulator, in two states from a random start as Verilator runs
+# them, because their Verilator build is the longest of the suite while the Verilator builds of the same
+# benches already reach their lines: the tree layer at K_MAX 16 has no line of its own beyond the 4x4
+# build, and the sorter's hold path that K_MAX 16 adds is counted by the kbest_sorter_k16 bench.
+TEAM_SIM_UNITS = {
+    "tree_layer@4x4_k16": "its Verilator build took 31 minutes; the 4x4 build and kbest_sorter_k16 reach its lines",
+}
 # C++ optimization of the Verilator builds. Compiling takes most of a build (minutes at -O2) while most
 # tests run for seconds, so builds are compiled without optimization. A bench (or bench@build) named
 # here runs long enough to repay -O1: without optimization the K_MAX 16 sorter tests passed the
@@ -214,6 +221,7 @@ class Runner:
         self.team_run = os.environ.get("TEAM_SIM_RUN", "")
         self.team_dpi = os.environ.get("TEAM_SIM_DPI", "")
         self.team_name = os.environ.get("TEAM_SIM_NAME", "")
+        self.team_unit_run = os.environ.get("TEAM_SIM_UNIT_RUN", "")
         self.coverage_dir = Path(args.coverage).resolve() if args.coverage else None
         self.known = load_known_failures()
         self.cores = Cores(max(1, args.jobs))
@@ -329,7 +337,7 @@ class Runner:
         defines = dict(self.builds[build])
         defines.update(bench.defines)
         work = self.build_root / bench.name / build / simulator
-        options = self.verilator_options(bench, build) if simulator == "verilator" else self.team_run
+        options = self.verilator_options(bench, build) if simulator == "verilator" else self.team_command(bench)
         key = self.key_of(bench, defines, simulator, options)
         stamp = work / "stamp"
         info = {"work": work, "defines": defines}
@@ -384,6 +392,9 @@ class Runner:
             info["library"] = work / "libdpi.so" if bench.csrc else None
         return info
 
+    def team_command(self, bench):
+        return self.team_run if bench.is_top else self.team_unit_run
+
     def seed_of(self, label):
         return zlib.crc32(label.encode()) % 1000000 + 1
 
@@ -411,7 +422,7 @@ class Runner:
                 "dpi": self.team_dpi.format(lib=str(info["library"])[:-3]) if info.get("library") else "",
                 "plusargs": " ".join(shlex.quote(p) for p in plusargs),
             }
-            command = shlex.split(self.team_run.format(**fields))
+            command = shlex.split(self.team_command(bench).format(**fields))
         # The team simulator compiles at every run, so its runs get their own limit
         timeout = self.args.timeout if simulator == "verilator" else self.args.team_timeout
         with self.cores.hold(1, rank=rank):
@@ -461,7 +472,13 @@ class Runner:
             for name, build, plusargs in tests:
                 if self.args.filter and not re.search(self.args.filter, f"{bench.name}/{name}"):
                     continue
-                for simulator in simulators_top if bench.is_top else ["verilator"]:
+                unit_simulators = ["verilator"]
+                moved = TEAM_SIM_UNITS.get(f"{bench.name}@{build}")
+                if not bench.is_top and moved and self.team_unit_run and self.team_name:
+                    unit_simulators = [self.team_name]
+                    print(f"NOT RUN {bench.name}/{name}@{build} [verilator] ({moved}; the team simulator runs it)",
+                          flush=True)
+                for simulator in simulators_top if bench.is_top else unit_simulators:
                     if bench.is_top and simulator == "verilator" and build in VERILATOR_TOP_SKIP:
                         label = f"{bench.name}/{name}@{build}"
                         print(f"NOT RUN {label} [verilator] ({VERILATOR_TOP_SKIP[build]})", flush=True)
