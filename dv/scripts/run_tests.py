@@ -28,11 +28,17 @@ VERILATOR_TOP_SKIP = {
     "4x4_c9": "each extra top-level build costs Verilator minutes of conversion; the team simulator runs it",
 }
 # Unit builds whose tests run in the team simulator, in two states from a random start as Verilator runs
-# them, because their Verilator build is the longest of the suite while the Verilator builds of the same
-# benches already reach their lines: the tree layer at K_MAX 16 has no line of its own beyond the 4x4
-# build, and the sorter's hold path that K_MAX 16 adds is counted by the kbest_sorter_k16 bench.
+# them, because each Verilator build of the tree layer takes 20 to 30 minutes while the 4x4 build already
+# reaches every line of dh_tree_layer.sv: the antenna count, K_MAX and the cluster cap change loop bounds
+# and widths but select no branch of their own there. The sorter's hold path that K_MAX 16 adds is counted
+# by the kbest_sorter_k16 bench, and the cluster cap of 9 by child_gen's 4x4_c9 tests.
+TREE_LAYER_MOVED = "the tree layer's 4x4 Verilator build reaches its lines; the team simulator runs it"
 TEAM_SIM_UNITS = {
-    "tree_layer@4x4_k16": "its Verilator build took 31 minutes; the 4x4 build and kbest_sorter_k16 reach its lines",
+    "tree_layer@4x4_k16": TREE_LAYER_MOVED,
+    "tree_layer@4x4_k4": TREE_LAYER_MOVED,
+    "tree_layer@4x4_c9": TREE_LAYER_MOVED,
+    "tree_layer@2x2": TREE_LAYER_MOVED,
+    "tree_layer@2x2_k4": TREE_LAYER_MOVED,
 }
 # C++ optimization of the Verilator builds. Compiling takes most of a build (minutes at -O2) while most
 # tests run for seconds, so builds are compiled without optimization. A bench (or bench@build) named
@@ -476,8 +482,7 @@ class Runner:
                 moved = TEAM_SIM_UNITS.get(f"{bench.name}@{build}")
                 if not bench.is_top and moved and self.team_unit_run and self.team_name:
                     unit_simulators = [self.team_name]
-                    print(f"NOT RUN {bench.name}/{name}@{build} [verilator] ({moved}; the team simulator runs it)",
-                          flush=True)
+                    print(f"NOT RUN {bench.name}/{name}@{build} [verilator] ({moved})", flush=True)
                 for simulator in simulators_top if bench.is_top else unit_simulators:
                     if bench.is_top and simulator == "verilator" and build in VERILATOR_TOP_SKIP:
                         label = f"{bench.name}/{name}@{build}"
