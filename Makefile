@@ -158,9 +158,9 @@ ci:
 	@$(PYTHON) dv/scripts/summary.py $(BUILD)/ci/lint.result $(BUILD)/ci/test.result \
 	  $(BUILD)/ci/elab.result $(BUILD)/ci/coverage.result $(BUILD)/ci/formal.result $(BUILD)/ci/mutants.result
 
-# Proofs, each failing on a failed or undecided property, then the benches that hold the same properties
-# as concurrent assertions, in the team simulator
-# The whole-sorter proof took 28 minutes beside the simulations of make ci
+# Proofs, all at once, each failing on a failed or undecided property, and meanwhile the benches that hold
+# the same properties as concurrent assertions, in the team simulator
+# The whole-sorter proof took 39 minutes beside the simulations of make ci on a crowded machine
 FORMAL_TIMEOUT ?= 3600
 FORMAL_SVA_BENCHES ?= order_sva sorter_sva
 
@@ -174,16 +174,12 @@ formal:
 	for proof in $$proofs; do \
 	  name=$$(basename "$$(dirname "$$proof")"); \
 	  [ "$$(basename "$$proof" .sby)" = "$$name" ] || name=$${name}_$$(basename "$$proof" .sby); \
-	  log=$(CURDIR)/$(BUILD)/formal/$$name.log; start=$$(date +%s); \
-	  (cd "$$(dirname "$$proof")" && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) \
-	    sby -f --prefix "$(CURDIR)/$(BUILD)/formal/$$name" "$$(basename "$$proof")") > "$$log" 2>&1 </dev/null; \
-	  status=$$?; \
-	  finished=$$(grep -c 'DONE (' "$$log"); other=$$(grep 'DONE (' "$$log" | grep -v -c 'DONE (PASS'); \
-	  if [ $$status -eq 0 ] && [ $$finished -gt 0 ] && [ $$other -eq 0 ]; then \
-	    echo "PASS formal/$$name ($$(( $$(date +%s) - start )) s)"; passed=$$((passed + 1)); \
-	  else \
-	    echo "FAIL formal/$$name (exit status $$status; log $(BUILD)/formal/$$name.log)"; failed=$$((failed + 1)); \
-	  fi; \
+	  rm -f $(BUILD)/formal/$$name.status; \
+	  ( start=$$(date +%s); \
+	    cd "$$(dirname "$$proof")" && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) \
+	      sby -f --prefix "$(CURDIR)/$(BUILD)/formal/$$name" "$$(basename "$$proof")" \
+	      > "$(CURDIR)/$(BUILD)/formal/$$name.log" 2>&1 </dev/null; \
+	    echo "$$? $$(( $$(date +%s) - start ))" > "$(CURDIR)/$(BUILD)/formal/$$name.status" ) & \
 	done; \
 	for bench in $(FORMAL_SVA_BENCHES); do \
 	  folder=dv/unit/$$bench; seed=0; \
@@ -201,6 +197,18 @@ formal:
 	      echo "FAIL formal/$$bench/$$test [$(TEAM_SIM_NAME)] (log $$log)"; failed=$$((failed + 1)); \
 	    fi; \
 	  done < $$folder/tests.txt; \
+	done; \
+	wait; \
+	for proof in $$proofs; do \
+	  name=$$(basename "$$(dirname "$$proof")"); \
+	  [ "$$(basename "$$proof" .sby)" = "$$name" ] || name=$${name}_$$(basename "$$proof" .sby); \
+	  log=$(BUILD)/formal/$$name.log; read -r status seconds < $(BUILD)/formal/$$name.status || status=missing; \
+	  finished=$$(grep -c 'DONE (' "$$log"); other=$$(grep 'DONE (' "$$log" | grep -v -c 'DONE (PASS'); \
+	  if [ "$$status" = 0 ] && [ $$finished -gt 0 ] && [ $$other -eq 0 ]; then \
+	    echo "PASS formal/$$name ($$seconds s)"; passed=$$((passed + 1)); \
+	  else \
+	    echo "FAIL formal/$$name (exit status $$status; log $$log)"; failed=$$((failed + 1)); \
+	  fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
