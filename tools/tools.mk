@@ -41,13 +41,15 @@ define SYNTH_RECIPE
 	python3 tools/synth_summary.py $(SYNTH_DIR) $(TOP)
 endef
 
-# Simulator for the top-level tests; the runner fills the braces
+# Simulator for the top-level tests; the runner fills the braces. A run ends at its 20th error, because a
+# broken design can fail an assertion in every cycle until the watchdog, with a log of gigabytes.
 TEAM_SIM_NAME = sim
-TEAM_SIM_RUN = $(POPPY) sim --top {top} --seed {seed} --cache {cache} {defines} -f {files} {dpi} {plusargs}
+TEAM_SIM_RUN = $(POPPY) sim --stop-after-errors 20 --top {top} --seed {seed} --cache {cache} {defines} -f {files} \
+  {dpi} {plusargs}
 TEAM_SIM_DPI = -sv_lib {lib}
 # Unit benches in two states from a random start, as Verilator runs them
-TEAM_SIM_UNIT_RUN = $(POPPY) sim --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {top} \
-  --cache {cache} {defines} -f {files} {dpi} {plusargs}
+TEAM_SIM_UNIT_RUN = $(POPPY) sim --stop-after-errors 20 --top {top} --seed {seed} --two-state=random:{seed} \
+  --two-state-module {top} --cache {cache} {defines} -f {files} {dpi} {plusargs}
 
 TEAM_TOOLS = $(GATESYN) $(POPPY)
 TOOL_VERSIONS = $(GATESYN) $(LAYPNR) $(POPPY) $(EQCHECK)
