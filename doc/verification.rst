@@ -148,9 +148,8 @@ was built into no Verilator run.
      - K = 4, 12 and K_MAX
      - every accepted vector, from its configuration snapshot
    * - ``layer_k_cg``
-     - K = 4, 12 and 16
-     - every vector's layer parameters in each tree layer; the K = 16 bin is hit only in the
-       ``tree_layer`` bench's K_MAX 16 build
+     - K = 4, 12 and K_MAX
+     - every vector's layer parameters in each tree layer
    * - ``event_cg``
      - each channel beat error (CHAN_ALIGN, CHAN_ORDER, CHAN_TONE, CHAN_TLAST), a commit while vectors are
        in flight, ``s_y_tvalid_i`` held off because no output buffer entry is free

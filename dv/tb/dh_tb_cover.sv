@@ -321,7 +321,7 @@ module dh_tb_cover_soft_out
 
 endmodule
 
-// Tree layer: K of every vector, up to the largest K_MAX of the tested builds
+// Tree layer: K of every vector
 module dh_tb_cover_layer
   import dh_pkg::*;
 (
@@ -330,10 +330,10 @@ module dh_tb_cover_layer
   input logic [KREG_W-1:0] k
 );
 
-  // K_MAX is 12 in the default build, so the K = 16 bin counts only in a K_MAX 16 build
+  // K_MAX is 12 in the default build, so the K = 12 and K_MAX bins count the same vectors there
   covergroup layer_k_cg with function sample (int unsigned k_value);
     option.per_instance = 0;
-    layer_k_cp: coverpoint k_value {bins k4 = {4}; bins k12 = {12}; bins k16 = {16};}
+    layer_k_cp: coverpoint k_value {bins k4 = {4}; bins k12 = {12}; bins k_max = {K_MAX};}
   endgroup
 
   layer_k_cg layer_k_cover = new();
