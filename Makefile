@@ -84,6 +84,9 @@ lint: partial-lists
 	if [ -n "$$failed" ]; then echo "ERROR: lint failed:$$failed"; exit 1; fi; \
 	echo "lint: clean on $(LINT_BUILDS)"
 
+# The compiler cache of the Verilator builds, which share Verilator's runtime
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+
 # COVERAGE=1 gives every Verilator build coverage counters, so make coverage needs no builds of its own
 COVERAGE ?= 0
 COVERAGE_DIR = $(BUILD)/coverage
@@ -216,11 +219,11 @@ formal:
 	done; \
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
-# Mutants of the units whose tests pass, each in a copy of the repository under $(BUILD)/mutants. The tree
-# layer's rows run in the team simulator, which compiles that bench in about a minute where Verilator takes
-# twenty.
+# Mutants of the units whose tests pass, each in a copy of the repository under $(BUILD)/mutants. Every
+# row runs in the team simulator, which compiles and runs a unit bench in seconds where each Verilator
+# build of a mutant took minutes (the tree layer twenty). Each test is first run on the unchanged RTL.
 MUTANT_TIMEOUT ?= 900
-MUTANT_TEAM_BENCHES ?= tree_layer
+MUTANT_TEAM_BENCHES ?= $(filter-out top,$(shell sed 's/\#.*//' dv/mutants/units.txt))
 
 mutants:
 	@test -f dv/mutants/mutants.tsv || \

@@ -28,18 +28,26 @@ VERILATOR_TOP_SKIP = {
     "4x4_c9": "each extra top-level build costs Verilator minutes of conversion; the team simulator runs it",
 }
 # Unit builds whose tests run in the team simulator, in two states from a random start as Verilator runs
-# them, because each Verilator build of the tree layer takes 20 to 30 minutes while the 4x4 build already
-# reaches every line of dh_tree_layer.sv: the antenna count, K_MAX and the cluster cap change loop bounds
-# and widths but select no branch of their own there. The sorter's hold path that K_MAX 16 adds is counted
-# by the kbest_sorter_k16 bench, and the cluster cap of 9 by child_gen's 4x4_c9 tests.
-TREE_LAYER_MOVED = "the tree layer's 4x4 Verilator build reaches its lines; the team simulator runs it"
+# them, because each Verilator build of the tree layer takes 20 to 30 minutes of CPU, while the top level's
+# Verilator build reaches every line and branch of dh_tree_layer.sv: the antenna count, K_MAX and the
+# cluster cap change loop bounds and widths but select no branch of their own there. The sorter's hold path
+# that K_MAX 16 adds is counted by the kbest_sorter_k16 bench, and the cluster cap of 9 by child_gen's
+# 4x4_c9 tests.
+TREE_LAYER_MOVED = "the top level's Verilator build reaches its lines; the team simulator runs it"
 TEAM_SIM_UNITS = {
+    "tree_layer@4x4": TREE_LAYER_MOVED,
     "tree_layer@4x4_k16": TREE_LAYER_MOVED,
     "tree_layer@4x4_k4": TREE_LAYER_MOVED,
     "tree_layer@4x4_c9": TREE_LAYER_MOVED,
     "tree_layer@2x2": TREE_LAYER_MOVED,
     "tree_layer@2x2_k4": TREE_LAYER_MOVED,
 }
+# Top-level tests of the default build that also run in the team simulator. Verilator runs every test and
+# counts coverage; the team simulator runs these in four states, from an unknown start, which Verilator
+# cannot, and every test of the builds that Verilator leaves out.
+TEAM_SIM_TOP_DEFAULT = ("smoke_qpsk_k4", "default_k12_mixed", "reset_mid_traffic", "corner_channels",
+                        "bank_swap_in_flight")
+TEAM_SIM_TOP_SKIP = "Verilator runs it in this build; the team simulator runs the four-state subset"
 # C++ optimization of the Verilator builds. Compiling takes most of a build (minutes at -O2) while most
 # tests run for seconds, so builds are compiled without optimization. A bench (or bench@build) named
 # here runs long enough to repay -O1: without optimization the K_MAX 16 sorter tests passed the
@@ -379,6 +387,9 @@ class Runner:
                     os.environ.get("MAKE", "make"), "-C", work / "obj", "-f", f"V{bench.top}.mk", "-j", str(cores),
                     f"OPT_FAST={level}", f"OPT_SLOW={level}", f"OPT_GLOBAL={level}",
                 ]
+                # Verilator's runtime, and a mutant's unchanged modules, compile the same in every build
+                if shutil.which("ccache"):
+                    command.append("OBJCACHE=ccache")
                 started = time.monotonic()
                 status, timed_out, cpu = self.run(command, work / "compile.log", self.args.compile_timeout)
                 steps.append(("compile", time.monotonic() - started, cpu))
@@ -487,6 +498,10 @@ class Runner:
                     if bench.is_top and simulator == "verilator" and build in VERILATOR_TOP_SKIP:
                         label = f"{bench.name}/{name}@{build}"
                         print(f"NOT RUN {label} [verilator] ({VERILATOR_TOP_SKIP[build]})", flush=True)
+                        continue
+                    if bench.is_top and simulator != "verilator" and build == DEFAULT_BUILD \
+                            and name not in TEAM_SIM_TOP_DEFAULT:
+                        print(f"NOT RUN {bench.name}/{name} [{simulator}] ({TEAM_SIM_TOP_SKIP})", flush=True)
                         continue
                     plan.setdefault((bench, build, simulator), []).append((name, plusargs))
         # Longest first: the Verilator top-level builds, the heavy unit benches, the team simulator's runs
