@@ -48,3 +48,25 @@ TEAM_SIM_DPI = -sv_lib {lib}
 
 TEAM_TOOLS = $(GATESYN) $(POPPY)
 TOOL_VERSIONS = $(GATESYN) $(LAYPNR) $(POPPY) $(EQCHECK)
+
+# Equivalence of the synthesized top (make synth) and of each routed unit of syn/units.txt with the RTL;
+# PNR_DIR may point at another checkout's layouts. The whole top needs far more memory than a unit.
+PNR_DIR ?= $(BUILD)/pnr
+EQCHECK_DIR = $(BUILD)/eqcheck
+EQCHECK_CHECKS ?=
+EQCHECK_UNITS ?= syn/units.txt
+EQCHECK_TIMEOUT ?= 3600
+EQCHECK_MEMORY_GB ?= 16
+# The reset synchronizer's last stage drives the clears, and the checker finds no partner of its own for
+# it in the RTL, so these checks leave out its rule against pulses on clocks and clears
+EQCHECK_CONTROL_RULE_OFF ?= glue top routed/small_units
+define EQCHECK_RECIPE
+	@for lib in $(SLOW_LIBS); do test -f $$lib || { echo "ERROR: missing $$lib"; exit 1; }; done
+	@mkdir -p $(EQCHECK_DIR)
+	python3 tools/eqcheck.py --work $(EQCHECK_DIR) --file-list $(SYNTH_FILELIST) --top $(TOP) \
+	  --synth-dir $(SYNTH_DIR) --pnr-dir $(PNR_DIR) --units $(EQCHECK_UNITS) --sdc syn/constraints.sdc --clock clk_i \
+	  --control-rule-off $(EQCHECK_CONTROL_RULE_OFF) \
+	  --timeout $(EQCHECK_TIMEOUT) --memory $(EQCHECK_MEMORY_GB) --threads $(NPROC) \
+	  --gatesyn $(GATESYN) --eqcheck $(EQCHECK) $(if $(EQCHECK_CHECKS),--only $(EQCHECK_CHECKS)) \
+	  --lib $(SLOW_LIBS) 2>&1 | tee $(EQCHECK_DIR)/summary.txt; exit $${PIPESTATUS[0]}
+endef
