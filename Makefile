@@ -41,6 +41,7 @@ help:
 	@echo "make ci     lint, test, elab, formal and mutants with one closing count"
 	@echo "make formal every proof under dv/formal, and the same properties as assertions in the simulator"
 	@echo "make mutants the mutant table's rows of the units in dv/mutants/units.txt"
+	@echo "make eqcheck equivalence of the synthesized top and of each routed unit with the RTL"
 
 partial-lists:
 ifeq ($(PARTIAL),1)
@@ -194,6 +195,10 @@ mutants:
 	  { echo "ERROR: no mutant table dv/mutants/mutants.tsv"; echo "0 passed, 1 failed"; exit 1; }
 	@TEAM_SIM_RUN='$(TEAM_SIM_RUN)' TEAM_SIM_DPI='$(TEAM_SIM_DPI)' \
 	  bash dv/mutants/run.sh --units dv/mutants/units.txt --jobs $(NPROC) --timeout $(MUTANT_TIMEOUT) all
+
+.PHONY: eqcheck
+eqcheck: partial-lists
+	$(EQCHECK_RECIPE)
 
 print-team-tools:
 	@echo $(TEAM_TOOLS)
