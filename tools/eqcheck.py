@@ -4,6 +4,7 @@ import json
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -155,13 +156,17 @@ def run_check(args, name, module, parameters, netlist, stages, routed, boxes=())
     control_rule = name not in args.control_rule_off
     write_job(work / "job.yaml", module, top, args.lib, args.clock, args.timeout, args.threads, args.memory,
               routed, control_rule)
-    try:
-        with open(work / "eqcheck.out", "w") as log:
-            status = subprocess.run([args.eqcheck, "--config", "job.yaml"], cwd=work, stdout=log,
-                                    stderr=subprocess.STDOUT, timeout=args.timeout + 300).returncode
-    except subprocess.TimeoutExpired:
-        seconds = time.time() - begin
-        return False, f"FAIL {name}: {cells} cells, {seconds:.0f} s, timed out"
+    # The checker's own budget ends it first; past that, its whole process group is stopped
+    with open(work / "eqcheck.out", "w") as log:
+        process = subprocess.Popen([args.eqcheck, "--config", "job.yaml"], cwd=work, stdout=log,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            status = process.wait(timeout=args.timeout + 300)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            seconds = time.time() - begin
+            return False, f"FAIL {name}: {cells - physical} cells, {seconds:.0f} s, timed out"
     seconds = time.time() - begin
 
     # The verdict, from the exit status and the report alike

@@ -57,8 +57,9 @@ EQCHECK_CHECKS ?=
 EQCHECK_UNITS ?= syn/units.txt
 EQCHECK_TIMEOUT ?= 3600
 EQCHECK_MEMORY_GB ?= 16
-# The reset synchronizer's last stage drives the clears, and the checker finds no partner of its own for
-# it in the RTL, so these checks leave out its rule against pulses on clocks and clears
+# The kit's flip-flops hold the complement of their data, so the reset synchronizer's last stage, which
+# drives the clears, has no partner of its own polarity in the RTL and the checker's rule against pulses
+# on clocks and clears leaves the proof undecided; these checks run without that rule
 EQCHECK_CONTROL_RULE_OFF ?= glue top routed/small_units
 define EQCHECK_RECIPE
 	@for lib in $(SLOW_LIBS); do test -f $$lib || { echo "ERROR: missing $$lib"; exit 1; }; done
