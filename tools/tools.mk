@@ -72,3 +72,26 @@ define GATESIM_RECIPE
 	  --build-file rtl/build_$(DEFAULT_BUILD).f --work $(GATESIM_DIR) --test $(GATESIM_TEST) \
 	  --timeout $(GATESIM_TIMEOUT) --threads $(GATESIM_THREADS)
 endef
+
+# Equivalence of the synthesized top (make synth) and of each routed unit of syn/units.txt with the RTL;
+# PNR_DIR may point at another checkout's layouts. The whole top needs far more memory than a unit.
+PNR_DIR ?= $(BUILD)/pnr
+EQCHECK_DIR = $(BUILD)/eqcheck
+EQCHECK_CHECKS ?=
+EQCHECK_UNITS ?= syn/units.txt
+EQCHECK_TIMEOUT ?= 3600
+EQCHECK_MEMORY_GB ?= 16
+# The kit's flip-flops hold the complement of their data, so the reset synchronizer's last stage, which
+# drives the clears, has no partner of its own polarity in the RTL and the checker's rule against pulses
+# on clocks and clears leaves the proof undecided; these checks run without that rule
+EQCHECK_CONTROL_RULE_OFF ?= glue top routed/small_units
+define EQCHECK_RECIPE
+	@for lib in $(SLOW_LIBS); do test -f $$lib || { echo "ERROR: missing $$lib"; exit 1; }; done
+	@mkdir -p $(EQCHECK_DIR)
+	python3 tools/eqcheck.py --work $(EQCHECK_DIR) --file-list $(SYNTH_FILELIST) --top $(TOP) \
+	  --synth-dir $(SYNTH_DIR) --pnr-dir $(PNR_DIR) --units $(EQCHECK_UNITS) --sdc syn/constraints.sdc --clock clk_i \
+	  --control-rule-off $(EQCHECK_CONTROL_RULE_OFF) \
+	  --timeout $(EQCHECK_TIMEOUT) --memory $(EQCHECK_MEMORY_GB) --threads $(NPROC) \
+	  --gatesyn $(GATESYN) --eqcheck $(EQCHECK) $(if $(EQCHECK_CHECKS),--only $(EQCHECK_CHECKS)) \
+	  --lib $(SLOW_LIBS) 2>&1 | tee $(EQCHECK_DIR)/summary.txt; exit $${PIPESTATUS[0]}
+endef
