@@ -219,15 +219,16 @@ A survivor needs a new test or an equivalence proof. A waived row is listed in `
 with its reason, and ``dv/mutants/equivalence/ID.eqy`` proves it against the unchanged RTL in every run.
 No row is waived now. The only waiver, M03, left with its row, and its proof with it.
 
-On this RTL all 30 rows were run once, and all 30 were killed. The 23 rows of the unit benches other than the
-tree layer and the four top-level rows ran through ``dv/mutants/run.sh``, the unit rows in Verilator and the
-top-level rows in the team simulator. On the loaded machine the Verilator build of the tree-layer bench had
-compiled 7 of its 173 objects after 35 minutes, and a second try, for M35, 5 objects after 25 minutes, so its
-three rows (M02, M17, M35) ran by hand in the team simulator, each in its own copy with the row's fault
-applied, against ``layer_chain``. The unchanged RTL passes every named test. In the team simulator the
-tree-layer bench passes its 144,000 checks but reports seven unknown read enables of layer 0's parameter store
-at the first clock edge, which Verilator's two-state run does not show, and each mutant failed thousands of
-model comparisons beyond those seven.
+Every row runs in the team simulator, unit benches in two states from a random start as Verilator runs
+them, and the top level in four states. The simulator compiles and runs a unit bench in seconds, where a
+Verilator build of each mutant took minutes (the tree layer's about twenty). Before the rows, each test
+named in the table runs once on the unchanged RTL, and a row counts as killed only if that control run
+passed. A unit bench is elaborated before its run, so a mutant that does not compile is a build error and
+not a kill, and a run ends at its twentieth error, so that a broken design does not fill the disk with
+failed assertions. ``make mutants`` with 4 jobs ran the 10 control runs and the 30 rows in about three
+minutes on the 8-core machine: every control run passed and all 30 rows were killed. The table below
+names the check that caught each row in the earlier runs (Verilator for the unit rows other than the tree
+layer's).
 
 .. list-table::
    :header-rows: 1
