@@ -3,7 +3,7 @@ ACCURACY_DIR = $(BUILD)/accuracy
 ACCURACY_SIM = $(ACCURACY_DIR)/obj/sim
 ACCURACY_CMODEL = $(ACCURACY_DIR)/cmodel_driver
 ACCURACY_JOBS ?= $(NPROC)
-ACCURACY_MODULATIONS ?= 16qam,64qam
+ACCURACY_MODULATIONS ?= qpsk,16qam,64qam,256qam
 ACCURACY_ARGS ?=
 ACCURACY_DEFINES = $(shell grep '^+define' rtl/build_$(DEFAULT_BUILD).f)
 ACCURACY_CFLAGS = -O2 -std=gnu11 -fPIC -Idv/cmodel $(patsubst +define+%,-D%,$(ACCURACY_DEFINES))

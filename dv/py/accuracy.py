@@ -7,7 +7,12 @@
 
 The detector runs either as RTL in the accuracy harness (backend rtl, every beat checked against the
 bit-exact model by the harness) or as the bit-exact C model alone (backend cmodel). Symbol errors are
-counted per stream and vector from the LLR signs, against the transmitted symbols.
+counted per stream and vector from the LLR signs, against the transmitted symbols. A harness that reports
+a mismatch fails the run, but its complete output still counts, so the figure is kept beside the failure.
+
+The ml command works through the channel sets in batches, every grid point for each batch, and saves the
+errors per set after every batch (ml_BACKEND_errors.npz in the work folder). With --resume a run that
+was stopped goes on from the last saved batch, so a stopped run still leaves a gap over whole sets.
 """
 import os
 
@@ -50,6 +55,7 @@ CONFIG = {"k": 12, "t1": 3277, "t2": 4915, "tb": 1872, "clip": 31}
 SEARCH_START_DB = {QPSK: 12.0, QAM16: 20.0, QAM64: 27.0, QAM256: 34.0}
 ML_GRID_DB = [18.0, 18.5, 19.0, 19.5, 20.0, 20.5, 21.0, 21.5, 22.0]
 ML_SETS = 16
+ML_BATCH = 6
 
 # CI smoke check: mixed modulations, one set at high SNR and one where the 256-QAM stream often errs
 SMOKE_MODULATION = [QAM16, QAM64, QPSK, QAM256]
@@ -88,13 +94,16 @@ class Backend:
         self.cycles = 0
         self.vectors = 0
         self.beats_checked = 0
+        self.mismatches = 0
+        self.failures = []
         if not self.binary.exists():
             raise RuntimeError(f"{self.kind} binary {self.binary} is missing")
 
-    def errors(self, seed, sets, snr_db, modulation, label):
-        """Symbol errors per set of (seed, set index) at one SNR."""
+    def errors(self, seed, indices, snr_db, modulation, label):
+        """Symbol errors of each channel set (seed, index) of indices at one SNR."""
         self.work.mkdir(parents=True, exist_ok=True)
-        groups = [list(group) for group in np.array_split(np.arange(sets), min(self.jobs, sets)) if len(group)]
+        indices = np.asarray(indices)
+        groups = [list(group) for group in np.array_split(indices, min(self.jobs, len(indices))) if len(group)]
         processes = []
         for number, group in enumerate(groups):
             channel_sets = [dh_channel.make_set(seed, int(index), snr_db, modulation, VECTORS_PER_SET) for index in group]
@@ -106,23 +115,34 @@ class Backend:
                 command = [str(self.binary), f"{stem}.stim", f"{stem}.out"]
             log = open(f"{stem}.log", "w")
             processes.append((subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT), log, stem, channel_sets,
-                              tags))
+                              tags, group))
         per_set = []
         problems = []
-        for process, log, stem, channel_sets, tags in processes:
+        for process, log, stem, channel_sets, tags, group in processes:
             status = process.wait()
             log.close()
             text = Path(f"{stem}.log").read_text(errors="replace")
+            failure = []
             if status != 0:
-                problems.append(f"{stem}: exit status {status}")
+                failure.append(f"exit status {status}")
             if self.kind == "rtl":
                 if "TEST PASSED" not in text:
-                    problems.append(f"{stem}: the harness did not pass, see {stem}.log")
+                    failure.append("the harness did not pass")
                 for line in text.splitlines():
                     if line.startswith("MEASURE accuracy_harness"):
                         fields = dict(word.split("=") for word in line.split()[2:])
                         self.cycles += int(fields["cycles"])
                         self.beats_checked += int(fields["beats_checked"])
+                        self.mismatches += int(fields["mismatches"])
+            if failure:
+                sets_named = ", ".join(str(index) for index in group)
+                errors_logged = [line for line in text.splitlines() if line.startswith("ERROR")][:4]
+                self.failures.append(f"{stem} (seed {seed}, sets {sets_named}, {snr_db:g} dB): "
+                                     f"{', '.join(failure)}; {' | '.join(errors_logged)}")
+                print(f"ERROR: {self.failures[-1]}", flush=True)
+            if not Path(f"{stem}.out").exists():
+                problems.append(f"{stem}: no output file")
+                continue
             results = dh_stimulus.read_results(f"{stem}.out")
             problems += [f"{stem}: {problem}" for problem in dh_stimulus.check_results(results, channel_sets, tags)]
             if problems:
@@ -164,11 +184,12 @@ def batch_interval(per_set_errors):
 
 
 def bootstrap(statistic, sets):
-    """95% percentile interval of statistic(set indices) over resampled channel sets."""
+    """95% percentile interval of statistic(set indices) over resampled channel sets, and the number of
+    resamples where it is undefined (left out)."""
     rng = np.random.default_rng(BOOTSTRAP_SEED)
-    values = [statistic(rng.integers(0, sets, sets)) for _ in range(BOOTSTRAP_SAMPLES)]
-    values = np.array([v for v in values if np.isfinite(v)])
-    return float(np.percentile(values, 2.5)), float(np.percentile(values, 97.5))
+    values = np.array([statistic(rng.integers(0, sets, sets)) for _ in range(BOOTSTRAP_SAMPLES)])
+    finite = values[np.isfinite(values)]
+    return float(np.percentile(finite, 2.5)), float(np.percentile(finite, 97.5)), len(values) - len(finite)
 
 
 def find_float_snr(pool, modulation, seed, sets):
@@ -235,7 +256,8 @@ def command_ser(args):
             snr_db, float_per_set = find_float_snr(pool, modulation, dh_channel.SEED_ACCURACY, sets)
             float_ser = ser_of(float_per_set, sets)
             print(f"MEASURE float_snr_at_ser_1e-2 {name} = {snr_db:.2f} dB (float SER there {float_ser:.5f})")
-            dut_per_set = backend.errors(dh_channel.SEED_ACCURACY, sets, snr_db, [modulation] * N_ANT, f"ser_{name}")
+            dut_per_set = backend.errors(dh_channel.SEED_ACCURACY, range(sets), snr_db, [modulation] * N_ANT,
+                                         f"ser_{name}")
             dut_ser = ser_of(dut_per_set, sets)
             relative = (dut_ser - float_ser) / float_ser
             low, high = wilson(int(np.sum(dut_per_set)), symbols)
@@ -246,7 +268,7 @@ def command_ser(args):
                 total = np.sum(float_per_set[index])
                 return (np.sum(dut_per_set[index]) - total) / total if total else np.nan
 
-            rel_low, rel_high = bootstrap(relative_of, sets)
+            rel_low, rel_high, _ = bootstrap(relative_of, sets)
             passed = abs(relative) <= TARGET_RELATIVE
             print(f"MEASURE {label}_ser {name} = {dut_ser:.5f} ({int(np.sum(dut_per_set))} errors in {symbols} symbols)"
                   f" at {snr_db:.2f} dB")
@@ -259,13 +281,21 @@ def command_ser(args):
                   f"{'met' if passed else 'MISSED'} ({time.time() - started:.0f} s)")
             if not passed:
                 failures.append(f"{name} {relative:+.2%}")
-    if backend.kind == "rtl":
-        print(f"MEASURE rtl_harness vectors={backend.vectors} beats_checked_against_c_model={backend.beats_checked} "
-              f"cycles={backend.cycles}")
+    report_harness(backend)
+    if backend.failures:
+        failures.append(f"{len(backend.failures)} harness runs failed")
     verdict = "PASSED" if not failures else "FAILED"
     print(f"TEST {verdict} (backend {label}, SER within {TARGET_RELATIVE:.0%} of the floating-point model"
           f"{': missed ' + ', '.join(failures) if failures else ''})")
     return 0 if not failures else 1
+
+
+def report_harness(backend):
+    if backend.kind == "rtl":
+        print(f"MEASURE rtl_harness vectors={backend.vectors} beats_checked_against_c_model={backend.beats_checked} "
+              f"mismatches={backend.mismatches} cycles={backend.cycles}")
+    for failure in backend.failures:
+        print(f"ERROR: {failure}")
 
 
 def crossing(snrs, sers):
@@ -284,43 +314,72 @@ def command_ml(args):
     label = backend.kind
     modulation = [QAM16] * N_ANT
     sets = args.sets or ML_SETS
-    grid = ML_GRID_DB
-    symbols = sets * VECTORS_PER_SET * N_ANT
+    grid = [float(value) for value in args.grid.split(",")] if args.grid else ML_GRID_DB
+    batch = args.batch or ML_BATCH
+    saved = Path(args.work) / f"ml_{label}_errors.npz"
+    names = ("ml", label, "float")
+    errors = {name: np.zeros((len(grid), 0), dtype=np.int64) for name in names}
+    if args.resume and saved.exists():
+        stored = np.load(saved)
+        if (int(stored["seed"]) != dh_channel.SEED_ML or list(stored["grid"]) != grid
+                or int(stored["vectors_per_set"]) != VECTORS_PER_SET):
+            raise RuntimeError(f"{saved} holds another seed, grid or set size")
+        errors = {name: stored[name][:, :sets] for name in names}
+    done = errors["ml"].shape[1]
     print(f"16-QAM SER curves, backend {label}: {sets} channel sets of {VECTORS_PER_SET} vectors per point "
-          f"({symbols} symbols), seed SEED_ML={dh_channel.SEED_ML}, the same channels and noise at every SNR")
-    curves = {"ml": [], label: [], "float": []}
-    with multiprocessing.Pool(args.jobs) as pool:
-        for snr_db in grid:
-            started = time.time()
-            jobs = [(dh_channel.SEED_ML, index, snr_db, modulation) for index in range(sets)]
-            curves["ml"].append(np.array(pool.map(ml_errors, jobs)))
-            curves["float"].append(np.array(pool.map(float_errors, jobs)))
-            curves[label].append(backend.errors(dh_channel.SEED_ML, sets, snr_db, modulation, f"ml_{snr_db:g}"))
-            print(f"MEASURE ser_curve 16qam {snr_db:5.2f} dB: ml {ser_of(curves['ml'][-1], sets):.5f}  "
-                  f"{label} {ser_of(curves[label][-1], sets):.5f}  float {ser_of(curves['float'][-1], sets):.5f}  "
-                  f"({time.time() - started:.0f} s)", flush=True)
-    errors = {name: np.array(values) for name, values in curves.items()}
+          f"({sets * VECTORS_PER_SET * N_ANT} symbols), grid {grid} dB, seed SEED_ML={dh_channel.SEED_ML}, the same "
+          f"channels and noise at every SNR, batches of {batch} sets{f', {done} sets resumed' if done else ''}")
 
     def point(name, index=None):
         chosen = errors[name] if index is None else errors[name][:, index]
         return crossing(grid, [np.sum(row) / (chosen.shape[1] * VECTORS_PER_SET * N_ANT) for row in chosen])
 
+    def gap_interval():
+        return bootstrap(lambda index: point(label, index) - point("ml", index), errors["ml"].shape[1])
+
+    run_started = time.time()
+    with multiprocessing.Pool(args.jobs) as pool:
+        for first in range(done, sets, batch):
+            started = time.time()
+            indices = list(range(first, min(first + batch, sets)))
+            columns = {name: [] for name in names}
+            for snr_db in grid:
+                jobs = [(dh_channel.SEED_ML, index, snr_db, modulation) for index in indices]
+                columns["ml"].append(pool.map(ml_errors, jobs))
+                columns["float"].append(pool.map(float_errors, jobs))
+                columns[label].append(backend.errors(dh_channel.SEED_ML, indices, snr_db, modulation,
+                                                     f"ml_{snr_db:g}_sets{first}"))
+            for name in names:
+                errors[name] = np.concatenate([errors[name], np.array(columns[name], dtype=np.int64)], axis=1)
+            np.savez(saved, seed=dh_channel.SEED_ML, grid=np.array(grid), vectors_per_set=VECTORS_PER_SET,
+                     **errors)
+            count = errors["ml"].shape[1]
+            low, high, _ = gap_interval() if count > 1 else (np.nan, np.nan, 0)
+            print(f"  sets {first} to {indices[-1]} done ({time.time() - started:.0f} s, {count} of {sets}): gap "
+                  f"{point(label) - point('ml'):.3f} dB, 95% interval [{low:.3f}, {high:.3f}] dB", flush=True)
+
+    sets = errors["ml"].shape[1]
+    for number, snr_db in enumerate(grid):
+        print(f"MEASURE ser_curve 16qam {snr_db:5.2f} dB: ml {ser_of(errors['ml'][number], sets):.5f}  "
+              f"{label} {ser_of(errors[label][number], sets):.5f}  float {ser_of(errors['float'][number], sets):.5f}")
     ml_snr = point("ml")
     dut_snr = point(label)
     float_snr = point("float")
     gap = dut_snr - ml_snr
-    gap_low, gap_high = bootstrap(lambda index: point(label, index) - point("ml", index), sets)
-    print(f"MEASURE ml_snr_at_ser_1e-2 16qam = {ml_snr:.2f} dB")
-    print(f"MEASURE {label}_snr_at_ser_1e-2 16qam = {dut_snr:.2f} dB")
-    print(f"MEASURE float_snr_at_ser_1e-2 16qam = {float_snr:.2f} dB (this grid and seed)")
+    gap_low, gap_high, dropped = gap_interval()
+    print(f"MEASURE ml_snr_at_ser_1e-2 16qam = {ml_snr:.3f} dB")
+    print(f"MEASURE {label}_snr_at_ser_1e-2 16qam = {dut_snr:.3f} dB")
+    print(f"MEASURE float_snr_at_ser_1e-2 16qam = {float_snr:.3f} dB (this grid and seed)")
     passed = np.isfinite(gap) and gap <= TARGET_ML_GAP_DB
-    print(f"MEASURE {label}_gap_to_ml 16qam = {gap:.2f} dB (paired 95% interval over sets [{gap_low:.2f}, "
-          f"{gap_high:.2f}] dB), target <= {TARGET_ML_GAP_DB} dB: {'met' if passed else 'MISSED'}")
-    if backend.kind == "rtl":
-        print(f"MEASURE rtl_harness vectors={backend.vectors} beats_checked_against_c_model={backend.beats_checked} "
-              f"cycles={backend.cycles}")
+    shown = gap_high <= TARGET_ML_GAP_DB
+    print(f"MEASURE {label}_gap_to_ml 16qam = {gap:.3f} dB (paired 95% interval over {sets} sets [{gap_low:.3f}, "
+          f"{gap_high:.3f}] dB, {BOOTSTRAP_SAMPLES} resamples, {dropped} without a crossing on the grid), target <= "
+          f"{TARGET_ML_GAP_DB} dB: {'met' if passed else 'MISSED'}, upper bound "
+          f"{'within' if shown else 'above'} the target ({time.time() - run_started:.0f} s)")
+    report_harness(backend)
+    passed = passed and not backend.failures
     verdict = "PASSED" if passed else "FAILED"
-    print(f"TEST {verdict} (backend {label}, gap to exhaustive ML {gap:.2f} dB at SER 1e-2, target "
+    print(f"TEST {verdict} (backend {label}, gap to exhaustive ML {gap:.3f} dB at SER 1e-2, target "
           f"{TARGET_ML_GAP_DB} dB)")
     return 0 if passed else 1
 
@@ -395,7 +454,11 @@ def main():
         command.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
         command.add_argument("--sets", type=int, help="channel sets (default from the confidence rule)")
         if name == "ser":
-            command.add_argument("--modulations", default="16qam,64qam")
+            command.add_argument("--modulations", default="qpsk,16qam,64qam,256qam")
+        else:
+            command.add_argument("--grid", help="comma-separated SNR points in dB (default ML_GRID_DB)")
+            command.add_argument("--batch", type=int, help=f"channel sets per saved batch (default {ML_BATCH})")
+            command.add_argument("--resume", action="store_true", help="go on from the saved errors of the work folder")
     for name in ("smoke-gen", "smoke-check"):
         commands.add_parser(name).add_argument("--dir", required=True)
     args = parser.parse_args()
