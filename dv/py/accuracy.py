@@ -13,6 +13,8 @@ a mismatch fails the run, but its complete output still counts, so the figure is
 The ml command works through the channel sets in batches, every grid point for each batch, and saves the
 errors per set after every batch (ml_BACKEND_errors.npz in the work folder). With --resume a run that
 was stopped goes on from the last saved batch, so a stopped run still leaves a gap over whole sets.
+--references takes the ML and floating-point errors from such a file of an earlier run (same seed and
+set size) for the sets and SNR points it holds, as they do not depend on the detector.
 """
 import os
 
@@ -326,6 +328,14 @@ def command_ml(args):
             raise RuntimeError(f"{saved} holds another seed, grid or set size")
         errors = {name: stored[name][:, :sets] for name in names}
     done = errors["ml"].shape[1]
+    known = {}
+    if args.references:
+        stored = np.load(args.references)
+        if int(stored["seed"]) != dh_channel.SEED_ML or int(stored["vectors_per_set"]) != VECTORS_PER_SET:
+            raise RuntimeError(f"{args.references} holds another seed or set size")
+        for row, snr_db in enumerate(stored["grid"]):
+            for index in range(stored["ml"].shape[1]):
+                known[(float(snr_db), index)] = (int(stored["ml"][row, index]), int(stored["float"][row, index]))
     print(f"16-QAM SER curves, backend {label}: {sets} channel sets of {VECTORS_PER_SET} vectors per point "
           f"({sets * VECTORS_PER_SET * N_ANT} symbols), grid {grid} dB, seed SEED_ML={dh_channel.SEED_ML}, the same "
           f"channels and noise at every SNR, batches of {batch} sets{f', {done} sets resumed' if done else ''}")
@@ -344,9 +354,12 @@ def command_ml(args):
             indices = list(range(first, min(first + batch, sets)))
             columns = {name: [] for name in names}
             for snr_db in grid:
-                jobs = [(dh_channel.SEED_ML, index, snr_db, modulation) for index in indices]
-                columns["ml"].append(pool.map(ml_errors, jobs))
-                columns["float"].append(pool.map(float_errors, jobs))
+                jobs = [(dh_channel.SEED_ML, index, snr_db, modulation) for index in indices
+                        if (snr_db, index) not in known]
+                computed = dict(zip([job[1] for job in jobs], zip(pool.map(ml_errors, jobs), pool.map(float_errors, jobs))))
+                references = [known.get((snr_db, index)) or computed[index] for index in indices]
+                columns["ml"].append([pair[0] for pair in references])
+                columns["float"].append([pair[1] for pair in references])
                 columns[label].append(backend.errors(dh_channel.SEED_ML, indices, snr_db, modulation,
                                                      f"ml_{snr_db:g}_sets{first}"))
             for name in names:
@@ -459,6 +472,7 @@ def main():
             command.add_argument("--grid", help="comma-separated SNR points in dB (default ML_GRID_DB)")
             command.add_argument("--batch", type=int, help=f"channel sets per saved batch (default {ML_BATCH})")
             command.add_argument("--resume", action="store_true", help="go on from the saved errors of the work folder")
+            command.add_argument("--references", help="saved errors of an earlier run to take ML and float errors from")
     for name in ("smoke-gen", "smoke-check"):
         commands.add_parser(name).add_argument("--dir", required=True)
     args = parser.parse_args()
