@@ -13,8 +13,8 @@ a mismatch fails the run, but its complete output still counts, so the figure is
 The ml command works through the channel sets in batches, every grid point for each batch, and saves the
 errors per set after every batch (ml_BACKEND_errors.npz in the work folder). With --resume a run that
 was stopped goes on from the last saved batch, so a stopped run still leaves a gap over whole sets.
---references takes the ML and floating-point errors from such a file of an earlier run (same seed and
-set size) for the sets and SNR points it holds, as they do not depend on the detector.
+--references takes the ML and floating-point errors from such files of earlier runs (same seed and set
+size) for the sets and SNR points they hold, as these do not depend on the detector.
 """
 import os
 
@@ -329,10 +329,10 @@ def command_ml(args):
         errors = {name: stored[name][:, :sets] for name in names}
     done = errors["ml"].shape[1]
     known = {}
-    if args.references:
-        stored = np.load(args.references)
+    for reference in args.references.split(",") if args.references else []:
+        stored = np.load(reference)
         if int(stored["seed"]) != dh_channel.SEED_ML or int(stored["vectors_per_set"]) != VECTORS_PER_SET:
-            raise RuntimeError(f"{args.references} holds another seed or set size")
+            raise RuntimeError(f"{reference} holds another seed or set size")
         for row, snr_db in enumerate(stored["grid"]):
             for index in range(stored["ml"].shape[1]):
                 known[(float(snr_db), index)] = (int(stored["ml"][row, index]), int(stored["float"][row, index]))
@@ -472,7 +472,7 @@ def main():
             command.add_argument("--grid", help="comma-separated SNR points in dB (default ML_GRID_DB)")
             command.add_argument("--batch", type=int, help=f"channel sets per saved batch (default {ML_BATCH})")
             command.add_argument("--resume", action="store_true", help="go on from the saved errors of the work folder")
-            command.add_argument("--references", help="saved errors of an earlier run to take ML and float errors from")
+            command.add_argument("--references", help="saved errors of earlier runs (comma-separated) to take ML and float errors from")
     for name in ("smoke-gen", "smoke-check"):
         commands.add_parser(name).add_argument("--dir", required=True)
     args = parser.parse_args()
