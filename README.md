@@ -69,17 +69,18 @@ Every figure names the make target that measured it. Targets are the requirement
 | Latency, vector in to LLRs out (4x4 / 2x2 / 8x8) | 160 / 160 / 320 cycles | 141 / 79 / 265 cycles (fixed) | `make test` (`throughput_qpsk`) |
 | Set commit after TLAST (4x4 / 2x2 / 8x8) | 160 / 160 / 320 cycles | 130 / 68 / 265 cycles | `make test` |
 | R^H R against H^H H + sigma^2 I, of its largest element | 2^-10 (9.8e-4) | at most 4.8e-4 (2^-11.0) in 4x4 and 8x8, over channels whose largest component runs from 3 LSBs to full scale, with zero columns, equal and rank-one columns, zero noise and the zero channel | `make test` (`chan_preproc`, `preproc_scale` and the corner tests) |
-| RTL SER against the floating-point model at its SER 1e-2 point (16-, 64-, 256-QAM) | within 10% | -0.5%, +1.7%, -0.5%, on the RTL before the block exponent, the PED clamp and this round of timing work; not repeated, QPSK not measured | `make accuracy-ser` |
-| 16-QAM SNR gap to exhaustive ML at SER 1e-2 | at most 0.5 dB | 0.42 dB (95% interval 0.30 to 0.54 dB), on the same earlier RTL; not repeated | `make accuracy-ml` |
+| RTL SER against the floating-point model at its SER 1e-2 point (QPSK, 16-, 64-, 256-QAM) | within 10% | +0.64%, -0.26%, +0.00%, +0.38%, every paired 95% interval within -3.5% and +5.8%; 19 sets of 2,048 vectors per modulation, seed 20261220, no mismatch against the C model | `make accuracy-ser` |
+| 16-QAM SNR gap to exhaustive ML at SER 1e-2 | at most 0.5 dB | missed: 0.55 dB (95% interval 0.47 to 0.65 dB) on the bit-exact C model over 114 sets of 2,048 vectors, seed 20261222; the floating-point model also has 0.55 dB; not measured on the RTL | `make accuracy-ml-cmodel` |
 | Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed by 52 ps by the layout estimate, worst slack -169 ps by ideal clocks (was -216 ps and -283 ps); 868,349 cells, 137,974 flops, 234,160 um^2 with 54 SRAM macros | `make synth` |
 | Output order, nothing lost or duplicated | proved | unbounded (k-induction) at an output buffer of 4 entries | `make formal` |
 | Sorter keeps exactly the K smallest keys in key order | proved | whole sorter at K_MAX = 4 with 3-bit metrics: root and folded merge tree with its output unbounded (k-induction), the subgroup lists by BMC to depth 7 | `make formal` |
 | Mutants killed | 30 rows, at most 2 waived | 29 live rows; see the known issues for the run on this RTL | `make mutants` |
 | Line and branch coverage of rtl/ | 90% each | 99.3% of lines and 98.4% of branches from the unit benches, on the RTL before this round of timing work; top level not counted | `make coverage` |
 
-The accuracy runs used 19 channel sets of 2,048 vectors per modulation on fixed-seed 15-tap Rayleigh
-channels (100 ns RMS delay), with the bit-exact model checking every output beat. They take tens of
-minutes and run outside CI, as do `make synth` and `make coverage`. CI runs `make ci`: lint, every unit
+The accuracy runs use fixed-seed 15-tap Rayleigh channels (100 ns RMS delay), and the harness checks
+every output beat against the bit-exact model. Their SNR points, intervals and run times are in
+`dv/accuracy/results.rst`. They take tens of minutes to hours and run outside CI, as do `make synth` and
+`make coverage`. CI runs `make ci`: lint, every unit
 and top-level test, synthesis lint, the proofs and every mutant row. Lint, synthesis lint and the proofs
 run beside the simulations. Most unit benches are compiled without C++ optimization, because compiling
 took most of each build while their tests run for seconds. The sorter benches from K_MAX 7 and the tree
@@ -117,9 +118,10 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
 - The record grew by the 4-bit block exponent to 1,027 bits in the 4x4 build, so each bank of the channel
   store takes five macro columns, 20 macros instead of 16 (40 in all, about 22,000 um^2 more). The diagonal
   of R never needs more than 17 of its 18 bits in that build, which would free the 4 bits.
-- Accuracy: `make accuracy-ser` and `make accuracy-ml` have not been repeated on this RTL, which adds the
-  block exponent, the clamped PED estimate and the zeroed r_off of a floored row. QPSK has never been
-  measured, and the 16-QAM gap's interval (0.30 to 0.54 dB) does not yet show the 0.5 dB target met.
+- Accuracy: the 16-QAM gap to exhaustive ML is 0.55 dB (95% interval 0.47 to 0.65 dB over 114 sets) on
+  the bit-exact C model, above the 0.5 dB target. The floating-point model of the same algorithm has the
+  same gap, so the loss is in the search (K = 12, the cluster rule), not in the arithmetic. The gap has
+  not been measured on the RTL itself, which would take 3 to 6 CPU-hours of the harness.
 - Weak tones: metrics keep an absolute LSB, so on a very weak tone the PED weights round to a few LSBs and
   the search loses resolution, although R and the pre-estimate are accurate (design review R-15).
 - Far estimates over strong layers: the clamp of the PED estimate keeps the children in order only while
