@@ -70,7 +70,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | Set commit after TLAST (4x4 / 2x2 / 8x8) | 160 / 160 / 320 cycles | 130 / 68 / 265 cycles | `make test` |
 | R^H R against H^H H + sigma^2 I, of its largest element | 2^-10 (9.8e-4) | at most 4.8e-4 (2^-11.0) in 4x4 and 8x8, over channels whose largest component runs from 3 LSBs to full scale, with zero columns, equal and rank-one columns, zero noise and the zero channel | `make test` (`chan_preproc`, `preproc_scale` and the corner tests) |
 | RTL SER against the floating-point model at its SER 1e-2 point (QPSK, 16-, 64-, 256-QAM) | within 10% | +0.64%, -0.26%, +0.00%, +0.38%, every paired 95% interval within -3.5% and +5.8%; 19 sets of 2,048 vectors per modulation, seed 20261220, no mismatch against the C model | `make accuracy-ser` |
-| 16-QAM SNR gap to exhaustive ML at SER 1e-2 | at most 0.5 dB | missed: 0.55 dB (95% interval 0.47 to 0.65 dB) on the bit-exact C model over 114 sets of 2,048 vectors, seed 20261222; the floating-point model also has 0.55 dB; not measured on the RTL | `make accuracy-ml-cmodel` |
+| 16-QAM SNR gap to exhaustive ML at SER 1e-2 | at most 0.5 dB | missed: 0.55 dB (95% interval 0.47 to 0.65 dB) on the bit-exact C model over 114 sets of 2,048 vectors, seed 20261222; the floating-point model also has 0.55 dB; the RTL, run on 6 of the sets only, equals the C model error for error | `make accuracy-ml-cmodel` |
 | Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed by 52 ps by the layout estimate, worst slack -169 ps by ideal clocks (was -216 ps and -283 ps); 868,349 cells, 137,974 flops, 234,160 um^2 with 54 SRAM macros | `make synth` |
 | Output order, nothing lost or duplicated | proved | unbounded (k-induction) at an output buffer of 4 entries | `make formal` |
 | Sorter keeps exactly the K smallest keys in key order | proved | whole sorter at K_MAX = 4 with 3-bit metrics: root and folded merge tree with its output unbounded (k-induction), the subgroup lists by BMC to depth 7 | `make formal` |
@@ -121,7 +121,8 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
 - Accuracy: the 16-QAM gap to exhaustive ML is 0.55 dB (95% interval 0.47 to 0.65 dB over 114 sets) on
   the bit-exact C model, above the 0.5 dB target. The floating-point model of the same algorithm has the
   same gap, so the loss is in the search (K = 12, the cluster rule), not in the arithmetic. The gap has
-  not been measured on the RTL itself, which would take 3 to 6 CPU-hours of the harness.
+  been measured on the RTL over 6 sets only (equal to the C model error for error), as 114 sets would
+  take 3 to 6 CPU-hours of the harness.
 - Weak tones: metrics keep an absolute LSB, so on a very weak tone the PED weights round to a few LSBs and
   the search loses resolution, although R and the pre-estimate are accurate (design review R-15).
 - Far estimates over strong layers: the clamp of the PED estimate keeps the children in order only while
