@@ -29,7 +29,7 @@ endif
 ELAB_FILELIST = $(call filelist,$(DEFAULT_BUILD))
 SYNTH_FILELIST = $(call filelist,$(DEFAULT_BUILD))
 
-.PHONY: help lint test coverage coverage-report elab synth ci formal mutants versions print-team-tools partial-lists \
+.PHONY: help lint test coverage coverage-report elab synth pnr ci formal mutants versions print-team-tools partial-lists \
   clean
 
 help:
@@ -38,6 +38,7 @@ help:
 	@echo "make coverage line and branch coverage of rtl/ and the plan's cover points, from make test's builds"
 	@echo "make elab   synthesis lint of the default build"
 	@echo "make synth  synthesis of the default build at the slow corner"
+	@echo "make pnr    layout of each unit of syn/units.txt, or of PNR_UNITS, at both corners"
 	@echo "make ci     lint, test, elab, formal and mutants with one closing count"
 	@echo "make formal every proof under dv/formal, and the same properties as assertions in the simulator"
 	@echo "make mutants the mutant table's rows of the units in dv/mutants/units.txt"
@@ -108,6 +109,9 @@ elab: partial-lists
 
 synth: partial-lists
 	$(SYNTH_RECIPE)
+
+pnr: partial-lists
+	$(PNR_RECIPE)
 
 # Lint, elab, the proofs and the mutant run count as one test each beside every simulation.
 # Lint, elab and the proofs are mostly single-threaded, so they run beside the simulations and fill the

@@ -1,13 +1,15 @@
 # OpenROAD flow settings for the detector on ASAP7
 # Run from a work folder: make -f $FLOW_HOME/Makefile DESIGN_CONFIG=<repo>/syn/config.mk
 DH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
-# Build (2x2, 4x4, 8x8) and top; a unit can be laid out alone by its module name
+# Build (2x2, 4x4, 8x8) and top; a unit is laid out alone by its module name, under its own name
+# from syn/units.txt, which also names its results folder
 DH_BUILD ?= 4x4
 DH_TOP ?= dh_mimo_top
+DH_UNIT ?= $(DH_TOP)
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(DH_TOP)
-export DESIGN_NICKNAME = dunhuang_$(DH_TOP)_$(DH_BUILD)
+export DESIGN_NICKNAME = $(DH_UNIT)
 
 export VERILOG_FILES = $(addprefix $(DH_ROOT)/,$(shell grep -v -e '^+' -e '^-' -e '^$$' $(DH_ROOT)/rtl/dh_mimo.f))
 export VERILOG_INCLUDE_DIRS = $(DH_ROOT)/rtl
@@ -32,3 +34,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
+
+# Reset timed from the clock tree on, and each corner's slacks and the routed nets reported at the end
+export PRE_CTS_TCL = $(DH_ROOT)/syn/time_reset.tcl
+export POST_FINAL_REPORT_TCL = $(DH_ROOT)/syn/corner_report.tcl

@@ -1,23 +1,110 @@
-# Timing constraints of the detector (ASAP7 libraries count in picoseconds)
+# Timing constraints of the detector and of each unit laid out alone (ASAP7 libraries count in picoseconds)
 set clock_port clk_i
 set reset_port rst_ni
 set clock_period 1667
-
-# Port budgets as shares of the period
-set input_delay_max [expr {0.30 * $clock_period}]
-set input_delay_min [expr {0.05 * $clock_period}]
-set output_delay_max [expr {0.30 * $clock_period}]
-set output_delay_min [expr {0.05 * $clock_period}]
+# The flow names the top in DESIGN_NAME
+if {[info exists ::env(DESIGN_NAME)]} {
+  set design $::env(DESIGN_NAME)
+} else {
+  set design [current_design]
+}
 
 create_clock -name clk_i -period $clock_period [get_ports $clock_port]
-set_clock_uncertainty 50 [get_clocks clk_i]
+# Port delays count from a virtual copy of the clock, which the layout aligns with the clock tree's
+# arrival at the registers, because the neighbours sit on the same tree
+create_clock -name clk_ports -period $clock_period
+set_clock_uncertainty 50 [get_clocks {clk_i clk_ports}]
 
-set data_inputs [delete_from_list [all_inputs] [get_ports $clock_port]]
-set_input_delay -max $input_delay_max -clock clk_i $data_inputs
-set_input_delay -min $input_delay_min -clock clk_i $data_inputs
-set_output_delay -max $output_delay_max -clock clk_i [all_outputs]
-set_output_delay -min $output_delay_min -clock clk_i [all_outputs]
+# Port budgets
+# A unit gets the budget at each port that the top gives it. An input driven straight from a flop of
+# another unit arrives at 15% of the period, and one that passes logic on its way at 50%. An output
+# leaves its receiver the rest of the period, so it must settle by 15% where it comes straight from a
+# flop (85% output delay) and by 50% where it passes logic. Pins of the chip keep 30% each way. An input
+# between units may change 1% of the period after the edge (a flop's clock-to-output time at the fast
+# corner), so an output must hold that long, and pins of the chip keep the top's 5% both ways.
+array set max_share {flop 0.15 logic 0.50 chip 0.30}
+array set min_share {flop 0.01 logic 0.01 chip 0.05}
 
-# The reset pin only reaches the asynchronous inputs of the reset synchronizer,
-# whose release is retimed to the clock inside, so no path from the pin is timed.
+# Ports of each unit that are pins of the chip or pass logic, by bus name; all others meet flops
+set chip_ports {}
+set logic_ports {}
+switch -glob -- $design {
+  dh_mimo_top {
+    set chip_ports *
+  }
+  dh_reset_sync {
+    set chip_ports rst_ni
+  }
+  dh_regs {
+    set chip_ports {paddr_i psel_i penable_i pwrite_i pwdata_i pstrb_i pprot_i prdata_o pready_o pslverr_o irq_o}
+    set logic_ports {events_i vec_err_i}
+  }
+  dh_chan_ingress {
+    set chip_ports {s_chan_tvalid_i s_chan_tready_o s_chan_tdata_i s_chan_tuser_i s_chan_tlast_i}
+    set logic_ports {start_allowed_i}
+  }
+  dh_vec_ingress {
+    set chip_ports {s_y_tvalid_i s_y_tready_o s_y_tdata_i s_y_tuser_i s_y_tlast_i}
+    set logic_ports {credit_ok_i alloc_o}
+  }
+  dh_out_fifo {
+    set chip_ports {m_llr_tvalid_o m_llr_tready_i m_llr_tdata_o m_llr_tkeep_o m_llr_tuser_o m_llr_tlast_o}
+    set logic_ports {credit_ok_o alloc_i}
+  }
+  dh_chan_preproc {
+    set logic_ports {rec_o rec_tone_o busy_o}
+  }
+  dh_chan_store {
+    set logic_ports {rec_i rec_tone_i busy_i start_allowed_o rsp_rec_o ev_no_set_o ev_tone_o ev_unwritten_o
+      vec_err_o}
+  }
+  dh_rotate_preest {
+    set logic_ports {rec_i}
+  }
+  dh_tree_layer* -
+  dh_soft_out {
+  }
+  default {
+    error "no port budgets for design $design"
+  }
+}
+
+# Every named bus must exist, so that a renamed port cannot fall back to the flop budget
+foreach name [concat $chip_ports $logic_ports] {
+  if {$name ne "*" && [llength [get_ports -quiet $name]] == 0} {
+    error "no port $name on design $design"
+  }
+}
+
+proc port_kind {port chip_ports logic_ports} {
+  regsub {\[[0-9]+\]$} [get_full_name $port] {} bus
+  if {$chip_ports eq "*" || $bus in $chip_ports} {
+    return chip
+  }
+  if {$bus in $logic_ports} {
+    return logic
+  }
+  return flop
+}
+
+foreach port [delete_from_list [all_inputs] [get_ports $clock_port]] {
+  set kind [port_kind $port $chip_ports $logic_ports]
+  set_input_delay -max [expr {$max_share($kind) * $clock_period}] -clock clk_ports $port
+  set_input_delay -min [expr {$min_share($kind) * $clock_period}] -clock clk_ports $port
+}
+foreach port [all_outputs] {
+  set kind [port_kind $port $chip_ports $logic_ports]
+  if {$kind eq "chip"} {
+    set_output_delay -max [expr {$max_share(chip) * $clock_period}] -clock clk_ports $port
+    set_output_delay -min [expr {$min_share(chip) * $clock_period}] -clock clk_ports $port
+  } else {
+    set_output_delay -max [expr {(1.0 - $max_share($kind)) * $clock_period}] -clock clk_ports $port
+    set_output_delay -min [expr {-$min_share($kind) * $clock_period}] -clock clk_ports $port
+  }
+}
+
+# The chip's reset pin only reaches the asynchronous inputs of the reset synchronizer, whose release is
+# retimed to the clock inside, so no path from the pin is timed. A unit's reset comes from that
+# synchronizer and fans out to every flop unbuffered until placement, so it is left untimed here and
+# timed from the clock tree step on by the layout settings.
 set_false_path -from [get_ports $reset_port]
