@@ -1,10 +1,13 @@
 # Synthesis of the detector at the slow corner
 # Words: top file_list sdc out_dir threads liberty...
+# The top word may carry parameter values after the module name, as in {dh_tree_layer LAYER=3}
 if {[llength $argv] < 6} {
   puts stderr "usage: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR THREADS LIB..."
   exit 2
 }
-lassign $argv top file_list sdc out_dir threads
+lassign $argv top_word file_list sdc out_dir threads
+set top [lindex $top_word 0]
+set parameters [lrange $top_word 1 end]
 set libs [lrange $argv 5 end]
 
 # Read a file list: +define+, +incdir+, -f and sources
@@ -67,6 +70,9 @@ set rtl_options [list -top $top]
 foreach define $defines {
   lappend rtl_options -define $define
 }
+foreach parameter $parameters {
+  lappend rtl_options -parameter $parameter
+}
 foreach incdir $incdirs {
   lappend rtl_options -include $incdir
 }
@@ -76,6 +82,8 @@ read_rtl {*}$rtl_options {*}$files
 set_keep_hierarchy -all -across
 set_design_rules -same_polarity
 set_reset_inputs rst_ni
+# The constraints pick the unit's port budgets by this name, as under the OpenROAD flow
+set ::env(DESIGN_NAME) $top
 read_sdc $sdc
 synthesize -stages $out_dir/stages
 

@@ -48,3 +48,13 @@ TEAM_SIM_DPI = -sv_lib {lib}
 
 TEAM_TOOLS = $(GATESYN) $(POPPY)
 TOOL_VERSIONS = $(GATESYN) $(LAYPNR) $(POPPY) $(EQCHECK)
+
+# Layout unit by unit (syn/units.txt, or the names in PNR_UNITS): synthesis, then the router under the
+# OpenROAD flow with syn/config.mk, at NUM_CORES cores
+PNR_UNITS ?=
+NUM_CORES ?= 3
+define PNR_RECIPE
+	@for lib in $(SLOW_LIBS); do test -f $$lib || { echo "ERROR: missing $$lib"; exit 1; }; done
+	GATESYN=$(GATESYN) LAYPNR=$(LAYPNR) tools/pnr.sh $(BUILD) $(SYNTH_FILELIST) $(NPROC) $(NUM_CORES) \
+	  "$(PNR_UNITS)" $(SLOW_LIBS)
+endef
