@@ -32,20 +32,11 @@ switch -glob -- $design {
   dh_mimo_top {
     set chip_ports *
   }
-  dh_reset_sync {
-    set chip_ports rst_ni
-  }
-  dh_regs {
-    set chip_ports {paddr_i psel_i penable_i pwrite_i pwdata_i pstrb_i pprot_i prdata_o pready_o pslverr_o irq_o}
-    set logic_ports {events_i vec_err_i}
-  }
-  dh_chan_ingress {
-    set chip_ports {s_chan_tvalid_i s_chan_tready_o s_chan_tdata_i s_chan_tuser_i s_chan_tlast_i}
-    set logic_ports {start_allowed_i}
-  }
-  dh_vec_ingress {
-    set chip_ports {s_y_tvalid_i s_y_tready_o s_y_tdata_i s_y_tuser_i s_y_tlast_i}
-    set logic_ports {credit_ok_i alloc_o}
+  dh_small_units {
+    set chip_ports {rst_ni s_y_tvalid_i s_y_tready_o s_y_tdata_i s_y_tuser_i s_y_tlast_i s_chan_tvalid_i
+      s_chan_tready_o s_chan_tdata_i s_chan_tuser_i s_chan_tlast_i paddr_i psel_i penable_i pwrite_i pwdata_i
+      pstrb_i pprot_i prdata_o pready_o pslverr_o irq_o}
+    set logic_ports {start_allowed_i credit_ok_i alloc_o vec_err_i ev_no_set_i ev_vec_tone_i ev_unwritten_i}
   }
   dh_out_fifo {
     set chip_ports {m_llr_tvalid_o m_llr_tready_i m_llr_tdata_o m_llr_tkeep_o m_llr_tuser_o m_llr_tlast_o}
@@ -103,8 +94,8 @@ foreach port [all_outputs] {
   }
 }
 
-# The chip's reset pin only reaches the asynchronous inputs of the reset synchronizer, whose release is
-# retimed to the clock inside, so no path from the pin is timed. A unit's reset comes from that
-# synchronizer and fans out to every flop unbuffered until placement, so it is left untimed here and
-# timed from the clock tree step on by the layout settings.
+# The chip's reset pin (of the top and of the small units) only reaches the asynchronous inputs of the
+# reset synchronizer, whose release is retimed to the clock inside, so no path from the pin is timed.
+# Another unit's reset comes from that synchronizer and fans out to every flop unbuffered until
+# placement, so it is left untimed here and timed from the clock tree step on by the layout settings.
 set_false_path -from [get_ports $reset_port]
