@@ -32,9 +32,11 @@ for unit in $units; do
   mkdir -p "$work/synth"
   begin=$(date +%s)
 
-  # Synthesis of the unit alone
+  # Synthesis of the unit alone; a layout group of several units has its own top in syn/
   echo "== $name: synthesis of $module $parameters"
-  "${GATESYN:-gatesyn}" --run-record "$work/synth/record.json" tools/synth.tcl "$module $parameters" "$file_list" \
+  echo "-f $file_list" > "$work/synth/files.f"
+  [ ! -f "syn/$module.sv" ] || echo "syn/$module.sv" >> "$work/synth/files.f"
+  "${GATESYN:-gatesyn}" --run-record "$work/synth/record.json" tools/synth.tcl "$module $parameters" "$work/synth/files.f" \
     syn/constraints.sdc "$work/synth" "$threads" "$@" > "$work/synth/synth.log" 2>&1
   status=$?
   if ! python3 tools/check_record.py "$work/synth/record.json" $status; then
