@@ -38,3 +38,5 @@ export PLACE_DENSITY ?= 0.60
 # Reset timed from the clock tree on, and each corner's slacks and the routed nets reported at the end
 export PRE_CTS_TCL = $(DH_ROOT)/syn/time_reset.tcl
 export POST_FINAL_REPORT_TCL = $(DH_ROOT)/syn/corner_report.tcl
+# Hold repair past the flow's cap on added buffers, after the clock tree
+export POST_CTS_TCL = $(DH_ROOT)/syn/repair_hold.tcl
