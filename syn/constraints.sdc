@@ -10,10 +10,20 @@ if {[info exists ::env(DESIGN_NAME)]} {
 }
 
 create_clock -name clk_i -period $clock_period [get_ports $clock_port]
-# Port delays count from a virtual copy of the clock, which the layout aligns with the clock tree's
-# arrival at the registers, because the neighbours sit on the same tree
-create_clock -name clk_ports -period $clock_period
-set_clock_uncertainty 50 [get_clocks {clk_i clk_ports}]
+set_clock_uncertainty 50 [get_clocks clk_i]
+
+# Port delays count from the clock's arrival at one flop of the design, at each corner, because the
+# neighbours sit on the same clock tree. Memory macros are passed over, as the tree reaches them early.
+set reference_pin {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {![string match {*u_macro/*} [get_full_name $pin]]} {
+    set reference_pin $pin
+    break
+  }
+}
+if {$reference_pin eq ""} {
+  error "no flop to time the ports from"
+}
 
 # Port budgets
 # A unit gets the budget at each port that the top gives it. An input driven straight from a flop of
@@ -80,17 +90,17 @@ proc port_kind {port chip_ports logic_ports} {
 
 foreach port [delete_from_list [all_inputs] [get_ports $clock_port]] {
   set kind [port_kind $port $chip_ports $logic_ports]
-  set_input_delay -max [expr {$max_share($kind) * $clock_period}] -clock clk_ports $port
-  set_input_delay -min [expr {$min_share($kind) * $clock_period}] -clock clk_ports $port
+  set_input_delay -max [expr {$max_share($kind) * $clock_period}] -clock clk_i -reference_pin $reference_pin $port
+  set_input_delay -min [expr {$min_share($kind) * $clock_period}] -clock clk_i -reference_pin $reference_pin $port
 }
 foreach port [all_outputs] {
   set kind [port_kind $port $chip_ports $logic_ports]
   if {$kind eq "chip"} {
-    set_output_delay -max [expr {$max_share(chip) * $clock_period}] -clock clk_ports $port
-    set_output_delay -min [expr {$min_share(chip) * $clock_period}] -clock clk_ports $port
+    set_output_delay -max [expr {$max_share(chip) * $clock_period}] -clock clk_i -reference_pin $reference_pin $port
+    set_output_delay -min [expr {$min_share(chip) * $clock_period}] -clock clk_i -reference_pin $reference_pin $port
   } else {
-    set_output_delay -max [expr {(1.0 - $max_share($kind)) * $clock_period}] -clock clk_ports $port
-    set_output_delay -min [expr {-$min_share($kind) * $clock_period}] -clock clk_ports $port
+    set_output_delay -max [expr {(1.0 - $max_share($kind)) * $clock_period}] -clock clk_i -reference_pin $reference_pin $port
+    set_output_delay -min [expr {-$min_share($kind) * $clock_period}] -clock clk_i -reference_pin $reference_pin $port
   }
 }
 
