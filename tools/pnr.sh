@@ -49,10 +49,10 @@ for unit in $units; do
   echo "== $name: layout of $top ($(date +%H:%M))"
   synth_end=$(date +%s)
 
-  # The flow, with the netlist in place of its own synthesis; the port clock follows the tree
+  # The flow, with the netlist in place of its own synthesis
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" DH_TOP="$top" \
     DH_UNIT="$name" OPENROAD_EXE="$laypnr" SYNTH_NETLIST_FILES="$work/synth/netlist.v" NUM_CORES="$cores" \
-    POST_FLOORPLAN_TCL="$root/tools/pnr_align.tcl" > "$work/flow.log" 2>&1
+    > "$work/flow.log" 2>&1
   status=$?
   end=$(date +%s)
   echo "synthesis $((synth_end - begin)) s, layout $((end - synth_end)) s, flow exit $status" \
