@@ -29,15 +29,19 @@ if {$reference_pin eq ""} {
 # A unit gets the budget at each port that the top gives it. An input driven straight from a flop of
 # another unit arrives at 15% of the period, and one that passes logic on its way at 50%. An output
 # leaves its receiver the rest of the period, so it must settle by 15% where it comes straight from a
-# flop (85% output delay) and by 50% where it passes logic. Pins of the chip keep 30% each way. An input
+# flop (85% output delay) and by 50% where it passes logic. The credit to the vector ingress and its
+# allocation back to the output buffer pass logic in both units within one cycle, so the credit must
+# arrive by 25% and the allocation by 45%. Pins of the chip keep 30% each way. An input
 # between units may change 1% of the period after the edge (a flop's clock-to-output time at the fast
 # corner), so an output must hold that long, and pins of the chip keep the top's 5% both ways.
-array set max_share {flop 0.15 logic 0.50 chip 0.30}
-array set min_share {flop 0.01 logic 0.01 chip 0.05}
+array set max_share {flop 0.15 logic 0.50 credit 0.25 allocation 0.45 chip 0.30}
+array set min_share {flop 0.01 logic 0.01 credit 0.01 allocation 0.01 chip 0.05}
 
 # Ports of each unit that are pins of the chip or pass logic, by bus name; all others meet flops
 set chip_ports {}
 set logic_ports {}
+set credit_ports {}
+set allocation_ports {}
 switch -glob -- $design {
   dh_mimo_top {
     set chip_ports *
@@ -46,11 +50,14 @@ switch -glob -- $design {
     set chip_ports {rst_ni s_y_tvalid_i s_y_tready_o s_y_tdata_i s_y_tuser_i s_y_tlast_i s_chan_tvalid_i
       s_chan_tready_o s_chan_tdata_i s_chan_tuser_i s_chan_tlast_i paddr_i psel_i penable_i pwrite_i pwdata_i
       pstrb_i pprot_i prdata_o pready_o pslverr_o irq_o}
-    set logic_ports {start_allowed_i credit_ok_i alloc_o vec_err_i ev_no_set_i ev_vec_tone_i ev_unwritten_i}
+    set logic_ports {start_allowed_i vec_err_i ev_no_set_i ev_vec_tone_i ev_unwritten_i}
+    set credit_ports {credit_ok_i}
+    set allocation_ports {alloc_o}
   }
   dh_out_fifo {
     set chip_ports {m_llr_tvalid_o m_llr_tready_i m_llr_tdata_o m_llr_tkeep_o m_llr_tuser_o m_llr_tlast_o}
-    set logic_ports {credit_ok_o alloc_i}
+    set credit_ports {credit_ok_o}
+    set allocation_ports {alloc_i}
   }
   dh_chan_preproc {
     set logic_ports {rec_o rec_tone_o busy_o}
@@ -71,30 +78,38 @@ switch -glob -- $design {
 }
 
 # Every named bus must exist, so that a renamed port cannot fall back to the flop budget
-foreach name [concat $chip_ports $logic_ports] {
+foreach name [concat $chip_ports $logic_ports $credit_ports $allocation_ports] {
   if {$name ne "*" && [llength [get_ports -quiet $name]] == 0} {
     error "no port $name on design $design"
   }
 }
 
-proc port_kind {port chip_ports logic_ports} {
+# Kind of each named bus, flop for the rest
+set kinds [dict create]
+foreach kind {chip logic credit allocation} {
+  foreach name [set ${kind}_ports] {
+    dict set kinds $name $kind
+  }
+}
+
+proc port_kind {port kinds} {
   regsub {\[[0-9]+\]$} [get_full_name $port] {} bus
-  if {$chip_ports eq "*" || $bus in $chip_ports} {
+  if {[dict exists $kinds *]} {
     return chip
   }
-  if {$bus in $logic_ports} {
-    return logic
+  if {[dict exists $kinds $bus]} {
+    return [dict get $kinds $bus]
   }
   return flop
 }
 
 foreach port [delete_from_list [all_inputs] [get_ports $clock_port]] {
-  set kind [port_kind $port $chip_ports $logic_ports]
+  set kind [port_kind $port $kinds]
   set_input_delay -max [expr {$max_share($kind) * $clock_period}] -clock clk_i -reference_pin $reference_pin $port
   set_input_delay -min [expr {$min_share($kind) * $clock_period}] -clock clk_i -reference_pin $reference_pin $port
 }
 foreach port [all_outputs] {
-  set kind [port_kind $port $chip_ports $logic_ports]
+  set kind [port_kind $port $kinds]
   if {$kind eq "chip"} {
     set_output_delay -max [expr {$max_share(chip) * $clock_period}] -clock clk_i -reference_pin $reference_pin $port
     set_output_delay -min [expr {$min_share(chip) * $clock_period}] -clock clk_i -reference_pin $reference_pin $port
