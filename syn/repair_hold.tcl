@@ -1,6 +1,6 @@
 # Hold repair beyond the flow's buffer cap
 # Every data pin of a memory macro needs its hold time plus the clock uncertainty over a flop's
 # clock-to-output time, so hold repair pads thousands of pins and can stop at the flow's cap of 20% of
-# the cells. This second pass may add more, then legalizes them.
-repair_timing -hold -max_buffer_percent 60 -verbose
+# the cells. This second pass may add more, with the flow's hold margin, then legalizes them.
+repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 60 -verbose
 detailed_placement
