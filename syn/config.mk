@@ -40,5 +40,6 @@ export PRE_CTS_TCL = $(DH_ROOT)/syn/time_reset.tcl
 export POST_FINAL_REPORT_TCL = $(DH_ROOT)/syn/corner_report.tcl
 # Hold repair past the flow's cap on added buffers, after the clock tree
 export POST_CTS_TCL = $(DH_ROOT)/syn/repair_hold.tcl
-# Hold margin in picoseconds: routed wires move hold by a few picoseconds from the placement estimate
-export HOLD_SLACK_MARGIN = 15
+# Hold margin in picoseconds: routing and the repairs after the clock tree take back some of the padding
+# at the fast corner, most at flop outputs (15 ps left up to 8 ps of hold misses there)
+export HOLD_SLACK_MARGIN = 40
