@@ -296,7 +296,7 @@ unaligned address is unmapped. A write to an unmapped or read-only address, and 
      - VERSION
      - RO
      - 0x00010000
-     - version
+     - [31:16] major and [15:0] minor release number, 1.0 for this release
    * - 0x008
      - BUILD
      - RO

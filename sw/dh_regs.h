@@ -23,7 +23,10 @@
 
 /* Read-only and reset values */
 #define DH_ID_VALUE          0x44484D31u
+/* Release 1.0: VERSION holds the major number in [31:16] and the minor number in [15:0] */
 #define DH_VERSION_VALUE     0x00010000u
+#define DH_VERSION_MAJOR(v)  (((v) >> 16) & 0xFFFFu)
+#define DH_VERSION_MINOR(v)  ((v) & 0xFFFFu)
 #define DH_GAIN_LOW_RESET    3277u
 #define DH_GAIN_HIGH_RESET   4915u
 #define DH_EDGE_RESET        1872u

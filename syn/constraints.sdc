@@ -10,7 +10,10 @@ if {[info exists ::env(DESIGN_NAME)]} {
 }
 
 create_clock -name clk_i -period $clock_period [get_ports $clock_port]
-set_clock_uncertainty 50 [get_clocks clk_i]
+# Hold compares launch and capture on the same edge, where the clock's jitter cancels, so hold keeps only
+# a margin for the skew that the extracted clock tree may still be off by
+set_clock_uncertainty -setup 50 [get_clocks clk_i]
+set_clock_uncertainty -hold 20 [get_clocks clk_i]
 
 # Port delays count from the clock's arrival at one flop of the design, at each corner, because the
 # neighbours sit on the same clock tree. Memory macros are passed over, as the tree reaches them early.

@@ -1,5 +1,7 @@
 # Dunhuang-MIMO
 
+Release 1.0. The VERSION register reads 0x00010000 (major 1, minor 0), as `sw/dh_regs.h` states.
+
 Dunhuang-MIMO is a soft-output 4x4 MIMO-OFDM detector for the receive chain of an access-point SoC. It
 sits between the FFT and channel estimator and the LDPC decoder. Each tone's channel is sorted and
 QR-decomposed once and kept in one of two SRAM banks. Every received tone vector is then searched by a
@@ -42,16 +44,21 @@ for bit in `doc/algorithm.rst`. `doc/design_review.rst` keeps the review finding
 ## Using it
 
 ```
-make ci        # lint, tests, synthesis lint, proofs and mutants; the CI command
+make ci        # lint, tests, synthesis lint, coverage, proofs and mutants; the CI command
 make lint      # Verilator -Wall and slang on the 2x2, 4x4 and 8x8 builds
 make test      # all simulations, one line per test and a closing count
-make coverage  # line and branch coverage of rtl/ and the test plan's cover points (outside CI for now)
+make coverage  # line and branch coverage of rtl/ and the test plan's cover points
 make elab      # synthesis lint (no latches, loops, undriven or multiply driven nets)
 make synth     # synthesis of the default build at the slow corner, reports in build/synth/
 make formal    # SymbiYosys proofs (output order, the whole sorter) and their assertions in the simulator
 make mutants   # the mutant table against its tests
+make pnr       # layout of every unit under the OpenROAD flow, judged by syn/check_layout.py
+make eqcheck   # equivalence of the routed units and of the synthesized top with the RTL
+make gatesim   # the synthesized top from an unknown state through reset, then one top-level test
 make accuracy-ser accuracy-ml   # accuracy measurements on the RTL
 ```
+
+`make synth`, `make pnr`, `make eqcheck`, `make gatesim` and the accuracy runs stay outside CI.
 
 `.ci/run` installs what is missing and runs `make ci`. The tool-specific commands and versions are in
 `tools/`, constraints and layout settings in `syn/`. A test listed in `dv/scripts/known_failures.txt` still
