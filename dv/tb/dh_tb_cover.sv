@@ -142,6 +142,7 @@ module dh_tb_cover_cluster
   parameter int unsigned WIDTH_W = 3
 ) (
   input logic                         clk_i,
+  input logic                         rst_ni,
   input logic                         valid,
   input logic [1:0][1:0]              removed,
   input logic [1:0]                   prefer_upper,
@@ -208,9 +209,10 @@ module dh_tb_cover_cluster
   box_cg box_cover = new();
   removal_cg removal_cover = new();
 
-  // The box of the kept clusters before sizing, by the rule of the algorithm specification
+  // The box of the kept clusters before sizing, by the rule of the algorithm specification. Nothing is
+  // sampled in reset, as the stages hold random start values until the reset reaches them.
   always @(posedge clk_i) begin
-    if (valid) begin
+    if (rst_ni && valid) begin
       for (int x = 0; x < 2; x++) begin
         for (int y = 0; y < 2; y++) begin
           if (removed[x][y]) removal_cover.sample(2 * x + y);
@@ -370,6 +372,7 @@ bind dh_cluster_select dh_tb_cover_cluster #(
   .WIDTH_W(WIDTH_W)
 ) u_plan_cover (
   .clk_i           (clk_i),
+  .rst_ni          (rst_ni),
   .valid           (valid_q[Latency-2]),
   .removed         (removed_q),
   .prefer_upper    (prefer_upper_q6),
