@@ -34,7 +34,14 @@ VERILATOR_TOP_SKIP = {
 # that K_MAX 16 adds is counted by the kbest_sorter_k16 bench, and the cluster cap of 9 by child_gen's
 # 4x4_c9 tests.
 TREE_LAYER_MOVED = "the top level's Verilator build reaches its lines; the team simulator runs it"
+# The sorter benches other than K_MAX 16 go the same way: the top level reaches every line and branch of the
+# sorter, its subgroups and merge nodes, and their Verilator builds took 300 to 560 CPU seconds each.
+SORTER_MOVED = "the top level's and the K_MAX 16 sorter's Verilator builds reach its lines; the team simulator runs it"
 TEAM_SIM_UNITS = {
+    "kbest_sorter@4x4": SORTER_MOVED,
+    "kbest_sorter_k4@4x4": SORTER_MOVED,
+    "kbest_sorter_k7@4x4": SORTER_MOVED,
+    "sorter_sva@4x4": SORTER_MOVED,
     "tree_layer@4x4": TREE_LAYER_MOVED,
     "tree_layer@4x4_k16": TREE_LAYER_MOVED,
     "tree_layer@4x4_k4": TREE_LAYER_MOVED,
