@@ -85,7 +85,7 @@ EQCHECK_MEMORY_GB ?= 16
 # drives the clears, has no partner of its own polarity in the RTL and the checker's rule against pulses
 # on clocks and clears leaves the proof undecided; these checks run without that rule
 EQCHECK_CONTROL_RULE_OFF ?= glue top routed/small_units
-define EQCHECK_RECIPE
+define EQUIV_RECIPE
 	@for lib in $(SLOW_LIBS); do test -f $$lib || { echo "ERROR: missing $$lib"; exit 1; }; done
 	@mkdir -p $(EQCHECK_DIR)
 	python3 tools/eqcheck.py --work $(EQCHECK_DIR) --file-list $(SYNTH_FILELIST) --top $(TOP) \
