@@ -43,7 +43,7 @@ help:
 	@echo "make ci     lint, test, elab, coverage, formal and mutants with one closing count"
 	@echo "make formal every proof under dv/formal, and the same properties as assertions in the simulator"
 	@echo "make mutants the mutant table's rows of the units in dv/mutants/units.txt"
-	@echo "make eqcheck equivalence of the synthesized top and of each routed unit with the RTL"
+	@echo "make equiv  equivalence of the synthesized top and of each routed unit with the RTL"
 
 partial-lists:
 ifeq ($(PARTIAL),1)
@@ -237,9 +237,9 @@ mutants:
 	  bash dv/mutants/run.sh --units dv/mutants/units.txt --team-benches '$(MUTANT_TEAM_BENCHES)' \
 	  --jobs $(NPROC) --timeout $(MUTANT_TIMEOUT) all
 
-.PHONY: eqcheck
-eqcheck: partial-lists
-	$(EQCHECK_RECIPE)
+.PHONY: equiv
+equiv: partial-lists
+	$(EQUIV_RECIPE)
 
 print-team-tools:
 	@echo $(TEAM_TOOLS)
