@@ -53,12 +53,12 @@ make synth     # synthesis of the default build at the slow corner, reports in b
 make formal    # SymbiYosys proofs (output order, the whole sorter) and their assertions in the simulator
 make mutants   # the mutant table against its tests
 make pnr       # layout of every unit under the OpenROAD flow, judged by syn/check_layout.py
-make eqcheck   # equivalence of the routed units and of the synthesized top with the RTL
+make equiv     # equivalence of the routed units and of the synthesized top with the RTL
 make gatesim   # the synthesized top from an unknown state through reset, then one top-level test
 make accuracy-ser accuracy-ml   # accuracy measurements on the RTL
 ```
 
-`make synth`, `make pnr`, `make eqcheck`, `make gatesim` and the accuracy runs stay outside CI.
+`make synth`, `make pnr`, `make equiv`, `make gatesim` and the accuracy runs stay outside CI.
 
 `.ci/run` installs what is missing and runs `make ci`. The tool-specific commands and versions are in
 `tools/`, constraints and layout settings in `syn/`. A test listed in `dv/scripts/known_failures.txt` still
@@ -81,17 +81,30 @@ Every figure names the make target that measured it. Targets are the requirement
 | Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed by 52 ps by the layout estimate, worst slack -169 ps by ideal clocks (was -216 ps and -283 ps); 868,349 cells, 137,974 flops, 234,160 um^2 with 54 SRAM macros | `make synth` |
 | Output order, nothing lost or duplicated | proved | unbounded (k-induction) at an output buffer of 4 entries | `make formal` |
 | Sorter keeps exactly the K smallest keys in key order | proved | whole sorter at K_MAX = 4 with 3-bit metrics: root and folded merge tree with its output unbounded (k-induction), the subgroup lists by BMC to depth 7 | `make formal` |
-| Mutants killed | 30 rows, at most 2 waived | 29 live rows; see the known issues for the run on this RTL | `make mutants` |
-| Line and branch coverage of rtl/ | 90% each | 99.3% of lines and 98.4% of branches from the unit benches, on the RTL before this round of timing work; top level not counted | `make coverage` |
+| Mutants killed | 30 rows, at most 2 waived | 30 of 30 live rows killed, none waived, every row in the simulator after a passing control run of its test | `make mutants` (in `make ci`) |
+| Line and branch coverage of rtl/ | 90% each | 99.2% of lines (2,430 of 2,449) and 96.7% of branches (520 of 538) over the whole design from 110 runs, 13 of them top-level; the top level alone reaches 99.2% and 96.4%; per-unit table in the CI log | `make coverage` (in `make ci`) |
+| Test plan's cover points | every bin hit | 82 of 82 bins hit, every one at the top level; the RTL's 10 cover properties hit | `make coverage` (in `make ci`) |
+| Layout, unit by unit at full size, 600 MHz at WC and BC | every net routed, no DRC, no negative setup or hold slack | 8 of 10 units pass. All ten: every net routed, 0 router DRC violations, hold met at both corners, setup met at BC. Setup at WC missed by 3.7 ps in rotation and 1.9 ps in the small units; 1,166,580 cells and 258,024 um^2 in all (table below) | `make pnr` |
+| Routed units equal to their RTL | proved (exit 0) | 9 of 10 proved (exit 0): the four tree layers (58,282 to 226,694 cells, up to 169 s each), soft output, rotation, the channel store with its 40 macros at their pins, the output buffer and the small units; the channel preprocessor (193,064 cells) ended undecided (exit 2) after 1,127 s at an 8 GB budget | `make equiv` |
+| Synthesized top equal to the RTL | proved (exit 0) | not proved: the check of the whole 868,349-cell netlist ended undecided (exit 2) after 42 minutes, short of memory at a 6 GB budget; the top's glue between the units, with every unit a black box, is proved (3,677 cells, exit 0) | `make equiv` |
+| Synthesized top from X: control outputs known after reset | all seven known | all seven known for 64 cycles after release (s_y_tready_o, s_chan_tready_o and pready_o 1, the others 0) | `make gatesim` |
+| Synthesized top in a top-level test | passes | `smoke_qpsk_k4` passes on the 868,349-cell netlist with all 361 beat checks against the model, 67 s | `make gatesim` |
+| CI time (`.ci/run` on a clean clone, empty HOME) | about 30 minutes, at most 120 | 1,360 s on this 8-core machine (8,107 CPU seconds), 167 checks passed, with layouts running beside it at low priority; about 70 minutes on 2 cores by CPU seconds (an estimate, not a run) | `.ci/run` |
 
 The accuracy runs use fixed-seed 15-tap Rayleigh channels (100 ns RMS delay), and the harness checks
 every output beat against the bit-exact model. Their SNR points, intervals and run times are in
-`dv/accuracy/results.rst`. They take tens of minutes to hours and run outside CI, as do `make synth` and
-`make coverage`. CI runs `make ci`: lint, every unit
-and top-level test, synthesis lint, the proofs and every mutant row. Lint, synthesis lint and the proofs
-run beside the simulations. Most unit benches are compiled without C++ optimization, because compiling
-took most of each build while their tests run for seconds. The sorter benches from K_MAX 7 and the tree
-layer are compiled with -O1.
+`dv/accuracy/results.rst`. They take tens of minutes to hours and run outside CI. The accuracy figures
+were measured on the RTL before the child generator's two carry-save reductions became one shared function,
+a change that the equivalence checker proved to keep the child generator's logic equal.
+
+CI runs `make ci`: lint, every unit and top-level test, synthesis lint, the coverage report, the proofs and
+every mutant row. Lint, synthesis lint and the proofs start first and run beside the simulations. Every
+Verilator build carries coverage counters, so the coverage report needs no builds of its own, and one build
+serves all tests of a configuration. Verilator builds are split into many C++ files compiled in parallel,
+mostly without optimization, through a compiler cache that shares Verilator's runtime between builds. The
+team simulator runs the tree layer's tests, the sorter benches other than K_MAX 16, every top-level test
+of the builds other than 4x4, a four-state subset of the 4x4 top-level tests, and every mutant row, each
+row after a control run of its test on the unchanged RTL.
 
 Cells, flops, SRAM macros and area of each unit, from `make synth` of the default build (build/synth/summary.txt):
 
@@ -108,6 +121,43 @@ Cells, flops, SRAM macros and area of each unit, from `make synth` of the defaul
 | Output buffer | 5,567 | 1,690 | 7 | 1,422 |
 | Channel ingress, vector ingress, registers, reset, top-level glue | 7,941 | 1,050 | 0 | 780 |
 | Whole design | 868,349 | 137,974 | 54 | 234,160 |
+
+## Layout
+
+`make pnr` lays the design out unit by unit at full size, because the whole block, about 868,000 cells, is
+far past what the router takes in one piece. Each unit of `syn/units.txt` is synthesized alone and handed
+to the OpenROAD flow scripts, with the team's router as the flow's OpenROAD, from the one `syn/config.mk`
+and the one `syn/constraints.sdc`. Every distinct unit of the default build is laid out: the four tree
+layers (they differ by layer), the channel preprocessor and store (with its 40 SRAM macros), rotation, soft
+output, the output buffer (7 macros) and, as one group, the four small units (reset synchronizer,
+registers and both ingresses, `syn/dh_small_units.sv`). `syn/check_layout.py` reads the flow's reports and
+judges each unit at the slow (WC) and fast (BC) corners at 600 MHz; it fails on a missing report or section
+or a line it cannot parse.
+
+The SDC gives each unit the budget at its ports that the top gives it, as its comment states: an input
+driven straight from a flop of another unit arrives at 15% of the period and one that passes logic at 50%,
+an output leaves its receiver the rest of the period, the credit and allocation between output buffer and
+vector ingress get 25% and 45%, and chip pins keep 30%. Minimum delays are 1% between units and 5% at chip
+pins. Port delays count from the clock's arrival at a flop of the unit, at each corner. Before the clock
+tree the reset is not timed, since it is unbuffered until then. The clock has 50 ps of uncertainty for
+setup and 20 ps for hold, because hold compares launch and capture on the same edge, where jitter cancels.
+
+| Unit | Cells | Area (um^2) | Setup WNS WC / BC (ps) | Hold worst WC / BC (ps) | DRC | Unrouted | Result |
+|---|---|---|---|---|---|---|---|
+| Output buffer | 10,364 | 1,911 | 17.9 / 114.4 | 70.0 / 34.8 | 0 | 0 | PASS |
+| Small units (reset, registers, both ingresses) | 6,861 | 809 | -1.9 / 104.4 | 66.6 / 23.8 | 0 | 0 | FAIL |
+| Channel store | 55,515 | 116,322 | 11.9 / 111.1 | 51.8 / 33.6 | 0 | 0 | PASS |
+| Rotation and pre-estimate | 67,350 | 8,500 | -3.7 / 103.3 | 84.9 / 24.1 | 0 | 0 | FAIL |
+| Soft output | 93,847 | 12,319 | 3.0 / 106.9 | 73.7 / 24.7 | 0 | 0 | PASS |
+| Tree layer 3 (root) | 60,433 | 7,864 | 0.9 / 105.5 | 89.2 / 21.2 | 0 | 0 | PASS |
+| Channel preprocessor | 198,682 | 25,749 | 14.6 / 114.6 | 83.3 / 28.4 | 0 | 0 | PASS |
+| Tree layer 2 | 218,937 | 27,460 | 0.3 / 105.7 | 88.5 / 28.2 | 0 | 0 | PASS |
+| Tree layer 1 | 233,221 | 28,943 | 0.3 / 99.2 | 76.2 / 27.5 | 0 | 0 | PASS |
+| Tree layer 0 | 221,370 | 28,147 | 1.3 / 106.2 | 66.7 / 25.9 | 0 | 0 | PASS |
+| All ten | 1,166,580 | 258,024 | | | 0 | 0 | 8 of 10 pass |
+Cells count standard cells and macros without fill. Every unit was laid out on the RTL and constraints of this
+release (`make pnr`, `syn/check_layout.py`), each in 5 to 30 minutes on the shared 8-core machine. Area is the
+units' cell and macro area; the channel store's cells include the hold buffers at its macros' data pins.
 
 ## Known issues
 
@@ -143,30 +193,56 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
   pairs (0 to 3 LSBs apart, zero noise) found 448 tones above 2^-10 in 4x4 (worst 4.6) and 590 in 8x8
   (worst 305). A wider reciprocal would be needed.
 - The 8x8, 2x2 and parameter-build top-level tests run in the team simulator only, because Verilator
-  needs far more than the CI budget to convert those top levels (their units still run in Verilator).
-- Coverage is not yet part of CI. `make coverage` has only been measured on the unit benches (above). The
-  top-level Verilator build with coverage did not finish on the loaded machine, so the top-level cover
-  points (modulation per stream, K, vector and channel errors, bank swap in flight, credits, reset under
-  traffic) have not been counted, and `make coverage` fails until they are. Verilator does not count a
-  function block that ends in `return`, so some saturation branches show as missed either way.
-- Mutants: ten rows left the table this round because their lines are gone after the restructuring (M03,
-  M07, M19, M23, M25, M27 to M31), M36 left because it does not build, and ten rows (M32 to M41) were
-  drawn. The table holds 29 live rows; the draw that brings it back to 30 has not been made. M34 survived
-  `preproc_random`, which never floors a pivot, and `preproc_floor`, whose floored columns are exactly
-  zero, and now names `preproc_scale`, which kills it. The run on this
-  RTL was made on a loaded machine: the three top-level rows timed out there, and the rows of the tree
-  layer were run against the bench before its root budget was raised. CI's `make mutants` is the first
-  complete run.
+  needs far more than the CI budget to convert those top levels (their units still run in Verilator). Of
+  the 4x4 top-level tests the team simulator runs five (`smoke_qpsk_k4`, `default_k12_mixed`,
+  `reset_mid_traffic`, `corner_channels`, `bank_swap_in_flight`) in four states, and Verilator runs all.
+- The tree layer's unit tests (every build) and the sorter benches at K_MAX 4, 7 and 12 (and the sorter's
+  assertion bench) run in the team simulator only, in two states from a random start, because their
+  Verilator builds took 300 to 1,900 CPU seconds each. The top level's Verilator build reaches every line
+  and branch of the tree layer and the sorter, so coverage loses nothing.
+- Coverage: rotation's branches stand at 78.8%. Ten of its eleven missed branches are saturation branches of
+  functions that end in `return`, which Verilator never counts even when they run, and the eleventh, the
+  saturation of `corr_q`, has no test yet. The `start_lo` clamp of the cluster selector cannot be reached
+  (k0 is clamped to M-1 before it) and is left in the figure rather than excluded.
+- Mutants: twelve rows have retired since the first draw because their lines are gone (M03, M07, M16, M19,
+  M23, M25, M27 to M31) or they do not build (M36); M32 to M42 were drawn to keep 30 live rows. M03, waived
+  earlier as equivalent, left the table with its line and its waiver, so no test ever killed it.
 - The sorter's subgroups break equal metrics by arrival order, which relies on survivors arriving in rank
   order with lane 0 first, as the tree layer issues them. The proof assumes this input rule, and the
   subgroup's insertion assertion checks it in simulation.
-- CI time: on this 8-core machine `.ci/run` spent 2,659 s on the simulations, with lint (2,014 s) and the
-  proofs (1,688 s) beside them, before the mutants, so a run takes well over the half-hour aim, and the
-  mutant phase (each tree-layer row rebuilds the 4x4 tree-layer bench, 1,418 s alone) was not timed to its
-  end. The longest builds are the tree layer at K_MAX 16 (1,845 s), the 4x4 and cap-9 tree layers (about
-  1,420 s each) and the 4x4 top level (1,046 s). A 2-core machine would take well over the 120-minute limit.
+- CI time: `.ci/run` took 1,360 s on this 8-core machine (simulations 1,278 s, lint 770 s and the proofs
+  519 s beside them, then the mutants 77 s) and used 8,107 CPU seconds. On 2 cores that is about 70
+  minutes if the work spreads over both cores, an estimate from the CPU seconds that was not run. The
+  longest single step is the whole-sorter proof (519 s alone). The 4x4 top level's Verilator build with
+  coverage takes about 1,550 CPU seconds and is the largest item.
 - The latency grew from 131 to 141 cycles: two cycles per tree layer for the child generator, one each in
   rotation and soft output. The root layer now takes 22 cycles against the 20 of the original budget, and
   the sum stays within 160.
-- Not run yet: layout (`make pnr` under the OpenROAD flow; only syn/config.mk exists), equivalence of the
-  netlist with the equivalence checker, and the gate-level top-level test from X.
+- Layout (`make pnr`): rotation misses setup at the slow corner by 3.7 ps (total -97.6 ps) and the group of
+  small units by 1.9 ps (total -13.6 ps); the other eight units pass at both corners. Rotation's first
+  run, with 50 ps of hold uncertainty, missed setup by 3.2 ps and BC hold by 6.1 ps; its second, with
+  20 ps, meets hold and misses setup by 3.7 ps. The small units missed setup by 129 ps on the credit to
+  allocation path under the first port budgets, then BC hold by 5.6 ps once the credit and allocation got
+  their own budgets, and now setup by 1.9 ps. The channel store missed setup by 23.4 ps in its first run and
+  passes in its second. Both remaining misses are at wide output buses driven straight from flops
+  (rotation's `layer_param_o`, the vector ingress's `vec_y_o` and `ctx_o`), which must settle within the
+  15% share of the period that the SDC gives a flop output. The clock and the shares were left as they are;
+  register copies closer to those ports were not tried.
+- Layout of the root tree layer leaves its list inputs free, although the top drives a constant root list,
+  so that unit carries logic the top's synthesis removes.
+- The channel store's synthesis self-check simulated 2 of its 2,058 words rather than proving them; the
+  routed store was proved equal to its RTL by the equivalence checker (below).
+- Equivalence of the routed channel preprocessor: undecided (exit 2) after 1,127 s at an 8 GB memory
+  budget, the checker finding no relation between the registers. It was not retried with more memory or
+  time. The other nine routed units are proved.
+- Equivalence: the whole synthesized top was not proved (undecided, exit 2, after 42 minutes at a 6 GB
+  memory budget); `make equiv` gives it 16 GB, which was not tried because the layouts held the memory.
+  The synthesis keeps unit borders but optimizes across them, so the top's own netlist cannot be checked
+  unit by unit; the routed units and the glue are checked instead, which covers the design by composition
+  and not by one proof. A planted fault in the child generator ended undecided (exit 2) after 855 s rather
+  than failing (exit 1), so a real fault costs the whole time budget. Checks that hold the reset
+  synchronizer (the glue, the top and the small units) run without the checker's rule against pulses on
+  clocks and clears, because the kit's flops hold the complement of their data and that rule left them
+  undecided.
+- Gate level: the reset check tries one idle input pattern only, and the LLR data, TKEEP, TUSER and TLAST
+  outputs stay unknown after reset until the first beat, while `m_llr_tvalid_o` is 0.
