@@ -89,7 +89,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | Synthesized top equal to the RTL | proved (exit 0) | not proved: the check of the whole 868,349-cell netlist ended undecided (exit 2) after 42 minutes, short of memory at a 6 GB budget; the top's glue between the units, with every unit a black box, is proved (3,677 cells, exit 0) | `make equiv` |
 | Synthesized top from X: control outputs known after reset | all seven known | all seven known for 64 cycles after release (s_y_tready_o, s_chan_tready_o and pready_o 1, the others 0) | `make gatesim` |
 | Synthesized top in a top-level test | passes | `smoke_qpsk_k4` passes on the 868,349-cell netlist with all 361 beat checks against the model, 67 s | `make gatesim` |
-| CI time (`.ci/run` on a clean clone, empty HOME) | about 30 minutes, at most 120 | 1,360 s on this 8-core machine (8,107 CPU seconds), 167 checks passed, with layouts running beside it at low priority; about 70 minutes on 2 cores by CPU seconds (an estimate, not a run) | `.ci/run` |
+| CI time (`.ci/run` on a clean clone, empty HOME) | about 30 minutes, at most 120 | 1,476 s on this 8-core machine (10,445 CPU seconds), 167 checks passed; an earlier run of the same checks took 1,360 s (8,107 CPU seconds); about 90 minutes on 2 cores by CPU seconds (an estimate, not a run) | `.ci/run` |
 
 The accuracy runs use fixed-seed 15-tap Rayleigh channels (100 ns RMS delay), and the harness checks
 every output beat against the bit-exact model. Their SNR points, intervals and run times are in
@@ -210,10 +210,11 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
 - The sorter's subgroups break equal metrics by arrival order, which relies on survivors arriving in rank
   order with lane 0 first, as the tree layer issues them. The proof assumes this input rule, and the
   subgroup's insertion assertion checks it in simulation.
-- CI time: `.ci/run` took 1,360 s on this 8-core machine (simulations 1,278 s, lint 770 s and the proofs
-  519 s beside them, then the mutants 77 s) and used 8,107 CPU seconds. On 2 cores that is about 70
-  minutes if the work spreads over both cores, an estimate from the CPU seconds that was not run. The
-  longest single step is the whole-sorter proof (519 s alone). The 4x4 top level's Verilator build with
+- CI time: the last `.ci/run` took 1,476 s on this 8-core machine (simulations 1,365 s, lint 889 s and the
+  proofs 659 s beside them, then the mutants 105 s) and used 10,445 CPU seconds. On 2 cores that is about
+  90 minutes if the work spreads over both cores, an estimate from the CPU seconds that was not run, and
+  close to the 120-minute limit. The
+  longest single step is the whole-sorter proof (519 to 659 s). The 4x4 top level's Verilator build with
   coverage takes about 1,550 CPU seconds and is the largest item.
 - The latency grew from 131 to 141 cycles: two cycles per tree layer for the child generator, one each in
   rotation and soft output. The root layer now takes 22 cycles against the 20 of the original budget, and
