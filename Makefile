@@ -87,7 +87,7 @@ lint: partial-lists
 	echo "lint: clean on $(LINT_BUILDS)"
 
 # The compiler cache of the Verilator builds, which share Verilator's runtime
-export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 # COVERAGE=1 gives every Verilator build coverage counters, so make coverage needs no builds of its own
 COVERAGE ?= 0

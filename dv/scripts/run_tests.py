@@ -403,6 +403,7 @@ class Runner:
             if status != 0 or not info["binary"].exists():
                 raise RuntimeError(f"build {'timed out' if timed_out else 'failed'}, see {work / 'compile.log'}")
             self.log_build(bench, build, simulator, {"steps": steps, "cores": cores})
+            self.keep_only_binary(work / "obj", info["binary"])
         else:
             if stamp.exists() and stamp.read_text() == key:
                 info["library"] = work / "libdpi.so" if bench.csrc else None
@@ -415,6 +416,14 @@ class Runner:
         if simulator != "verilator":
             info["library"] = work / "libdpi.so" if bench.csrc else None
         return info
+
+    @staticmethod
+    def keep_only_binary(obj, binary):
+        """Delete a linked build's generated C++, objects and precompiled headers (about 180 MB a build,
+        6 GB over a CI run); the stamp and the binary decide whether a build is reused."""
+        for path in obj.iterdir():
+            if path != binary:
+                shutil.rmtree(path) if path.is_dir() else path.unlink()
 
     def team_command(self, bench):
         return self.team_run if bench.is_top else self.team_unit_run
