@@ -85,7 +85,12 @@ Only the hardest units have their own testbench against the model: the preproces
    * - ``tree_layer``
      - C model
      - whole layers chained, root and non-root, K, cap and 2x2 builds
-   * - ``rotate_preest``, ``soft_out``
+   * - ``rotate_preest``
+     - C model, and for the limit cases also the rotation arithmetic written again in the testbench
+     - every modulation, error vectors, reset, and directed limit cases: z, zt, rho, rhog and the weight
+       saturated on every side that the arithmetic can reach, the largest ztg and corr, halves at every
+       rounding step, saturated y over records of the model's preprocessing
+   * - ``soft_out``
      - C model
      - every modulation, error vectors, few paths and ties, reset
    * - ``regs``, ``vec_ingress``, ``out_fifo``, ``ram``
@@ -122,8 +127,18 @@ exclusion cannot drift onto other code after an edit.
 
 Note that Verilator never counts a block that ends in ``return``, even when the return is taken. The
 saturating branches of a few functions (the column step's operand clamp, the scaler's saturation, the
-preprocessor's negation, the PED's distance clamp and the estimate's rounding) therefore show as missed
-whether or not a test reaches them. We leave them in the figure rather than exclude real logic.
+preprocessor's negation, the PED's distance clamp, the estimate's rounding and rotation's saturation of
+z, zt, ztg, rho and rhog) therefore show as missed whether or not a test reaches them. We leave them in
+the figure rather than exclude real logic. For rotation, ``rotate_limits`` drives each of these
+saturations that the arithmetic can reach and compares the saturated values with the C model. The low
+side of z is reached only in the 8x8 build (``rotate_limits_8x8``), because four products of 16-bit
+values stay inside 20 bits after the shift on that side.
+
+Two of rotation's saturations cannot be reached at all. ztg stays inside 24 bits because |zt| is at most
+2^23 and ``ka`` is below 2^16, and ``corr`` stays inside 20 bits because nvar ``ia2`` / 2^16 is at most
+65,535 x 8 = 524,280. The saturation of ``corr`` is the one missed branch of rotation that Verilator
+counts. We leave both in the figure, as we do the cluster selector's ``start_lo`` clamp, and
+``rotate_limits`` checks the largest value of each.
 
 The plan's cover points are covergroups in ``dv/tb/dh_tb_cover.sv``. The file binds one watcher module
 into each unit that sees a case, so the same points are counted in the unit benches that build that unit

@@ -200,9 +200,12 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
   assertion bench) run in the team simulator only, in two states from a random start, because their
   Verilator builds took 300 to 1,900 CPU seconds each. The top level's Verilator build reaches every line
   and branch of the tree layer and the sorter, so coverage loses nothing.
-- Coverage: rotation's branches stand at 78.8%. Ten of its eleven missed branches are saturation branches of
-  functions that end in `return`, which Verilator never counts even when they run, and the eleventh, the
-  saturation of `corr_q`, has no test yet. The `start_lo` clamp of the cluster selector cannot be reached
+- Coverage: rotation's branches stand at 78.8% (41 of 52). Ten of its eleven missed branches are
+  saturation branches of functions that end in `return`, which Verilator never counts even when they run.
+  The unit test `rotate_limits` reaches eight of them (z, zt, rho and rhog on both sides, z's low side in
+  the 8x8 build only) and checks the saturated values against the C model. The other two, of ztg, and the
+  eleventh, the saturation of `corr_q`, cannot be reached, because |zt| <= 2^23 with ka < 2^16 and
+  nvar ia2 / 2^16 <= 524,280. The `start_lo` clamp of the cluster selector cannot be reached
   (k0 is clamped to M-1 before it) and is left in the figure rather than excluded.
 - Mutants: twelve rows have retired since the first draw because their lines are gone (M03, M07, M16, M19,
   M23, M25, M27 to M31) or they do not build (M36); M32 to M42 were drawn to keep 30 live rows. M03, waived
