@@ -11,20 +11,15 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
+sys.path.insert(0, str(ROOT / "dv" / "scripts"))
+from run_tests import FAIL_LINE, PASS_LINE, read_words  # noqa: E402
+
 RESET_TOP = "tb_gate_reset"
 TEST_TOP = "tb_dh_mimo_top"
-# Error lines of the simulator and of the benches
-FAIL_LINE = re.compile(r"%Error|Error:|\bERROR\b|assert\w*\W.*\bfail|\bfail\w*\W.*\bassert", re.IGNORECASE)
-PASS_LINE = re.compile(r"^TEST PASSED", re.MULTILINE)
-
-
-def read_words(path):
-    words = []
-    for line in path.read_text().splitlines():
-        line = re.sub(r"(#|//).*$", "", line).strip()
-        if line:
-            words.extend(shlex.split(line))
-    return words
+BENCH_LIST = "dv/tb/files.f"
+RTL_LIST = "rtl/dh_mimo.f"
+# The cover points bind to signals inside the design, which the netlist no longer has
+RTL_ONLY_BENCH = ("dv/tb/dh_tb_cover.sv",)
 
 
 def build_defines(path):
@@ -41,6 +36,34 @@ def build_defines(path):
             defines.extend(f"+define+{item}" for item in word[len("+define+"):].split("+") if item)
         index += 1
     return defines
+
+
+def gate_file_list(target):
+    """Write the top-level bench's file list with the netlist in place of the RTL. The RTL list gives way to
+    its include folders and packages, which the bench imports."""
+    rtl_words = read_words(ROOT / RTL_LIST)
+    folders = [word for word in rtl_words if word.startswith("+incdir+")]
+    packages = [word for word in rtl_words if word.endswith("_pkg.sv")]
+    if not folders or not packages:
+        raise ValueError(f"no include folder or package in {RTL_LIST}")
+    words = read_words(ROOT / BENCH_LIST)
+    lines = []
+    replaced = False
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word in ("-f", "-F") and index + 1 < len(words) and words[index + 1] == RTL_LIST:
+            lines += folders + packages
+            replaced = True
+            index += 2
+            continue
+        if word not in RTL_ONLY_BENCH:
+            lines.append(word)
+        index += 1
+    if not replaced:
+        raise ValueError(f"{BENCH_LIST} does not include {RTL_LIST}")
+    target.write_text("\n".join(lines) + "\n")
+    return target
 
 
 def test_plusargs(tests, name):
@@ -192,12 +215,13 @@ def main():
     # One top-level test, every beat checked against the C model
     log = work / f"{args.test}.log"
     try:
+        files = gate_file_list(work / "files.f")
         library = compile_model(read_words(ROOT / "dv/tb/csrc.f"), defines, work)
-    except (OSError, subprocess.CalledProcessError) as error:
-        report(f"gate/{args.test}", [f"C model build failed: {error}"], "")
+    except (OSError, ValueError, subprocess.CalledProcessError) as error:
+        report(f"gate/{args.test}", [f"set-up failed: {error}"], "")
     else:
         command = common + ["--top", TEST_TOP, "--seed", "1", "--status", str(work / "test.status"),
-                            "-f", "dv/gate/files.f", *netlist_words, "-sv_lib", str(library)[:-3], *plusargs]
+                            "-f", str(files), *netlist_words, "-sv_lib", str(library)[:-3], *plusargs]
         status, timed_out, figures = run(command, log, args.timeout)
         problems = judge(log, status, timed_out, args.timeout)
         report(f"gate/{args.test}", problems,
