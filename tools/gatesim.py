@@ -197,8 +197,9 @@ def main():
     work.mkdir(parents=True)
     defines = build_defines(ROOT / args.build_file)
     netlist_words = [str(netlist)] + [str(path) for path in cell_models]
-    common = [args.poppy, "sim", "-nospecify", "--status-ended", "--timescale", "1ns/1ps",
-              "--threads", str(args.threads), "--build-threads", str(args.threads), *defines]
+    # A faulty netlist can log errors at every clock, gigabytes a minute, so the 20th error ends a run
+    common = [args.poppy, "sim", "-nospecify", "--stop-after-errors", "20", "--status-ended", "--timescale",
+              "1ns/1ps", "--threads", str(args.threads), "--build-threads", str(args.threads), *defines]
     print(f"netlist {netlist} ({netlist.stat().st_size / 1e6:.0f} MB), cells from {cells}", flush=True)
 
     # Reset from an unknown state, every input idle
