@@ -88,7 +88,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | Routed units equal to their RTL | proved (exit 0) | 9 of 10 proved (exit 0): the four tree layers (58,282 to 226,694 cells, up to 169 s each), soft output, rotation, the channel store with its 40 macros at their pins, the output buffer and the small units; the channel preprocessor (193,064 cells) ended undecided (exit 2) after 1,127 s at an 8 GB budget | `make equiv` |
 | Synthesized top equal to the RTL | proved (exit 0) | not proved: the check of the whole 868,349-cell netlist ended undecided (exit 2) after 42 minutes, short of memory at a 6 GB budget; the top's glue between the units, with every unit a black box, is proved (3,677 cells, exit 0) | `make equiv` |
 | Synthesized top from X: control outputs known after reset | all seven known | all seven known for 64 cycles after release (s_y_tready_o, s_chan_tready_o and pready_o 1, the others 0) | `make gatesim` |
-| Synthesized top in a top-level test | passes | `smoke_qpsk_k4` passes on the 868,349-cell netlist with all 361 beat checks against the model, 67 s | `make gatesim` |
+| Synthesized top in a top-level test | passes | `smoke_qpsk_k4` passes on the 868,349-cell netlist with all 361 beat checks against the model, 28 s | `make gatesim` |
 | CI time (`.ci/run` on a clean clone, empty HOME) | about 30 minutes, at most 120 | 1,476 s on this 8-core machine (10,445 CPU seconds), 167 checks passed; an earlier run of the same checks took 1,360 s (8,107 CPU seconds); about 90 minutes on 2 cores by CPU seconds (an estimate, not a run) | `.ci/run` |
 
 The accuracy runs use fixed-seed 15-tap Rayleigh channels (100 ns RMS delay), and the harness checks
