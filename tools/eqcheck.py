@@ -79,7 +79,7 @@ def quoted(items):
     return "[" + ", ".join("'" + str(item) + "'" for item in items) + "]"
 
 
-def write_job(path, module, top, libs, clocks, budget, threads, memory, routed, control_rule):
+def write_job(path, module, top, libs, clocks, budget, threads, memory, routed, control_rule, x_dont_care):
     lines = [
         "input_paths:",
         "  - ['in/ref.v', 'in/ref.v.boxes']",
@@ -88,7 +88,7 @@ def write_job(path, module, top, libs, clocks, budget, threads, memory, routed, 
         f"verilog_design2_top: '{top}'",
         f"liberty_files: {quoted(libs)}",
         "mode: replace",
-        "golden_x: free",
+        f"golden_x: {'dont_care' if x_dont_care else 'free'}",
         "coarse_cells: true",
         f"clock: {quoted(clocks)}",
         "hints: ['in/stages']",
@@ -154,8 +154,16 @@ def run_check(args, name, module, parameters, netlist, stages, routed, boxes=())
         (inputs / "ref.v.boxes").write_text("")
 
     control_rule = name not in args.control_rule_off
+    x_dont_care = name in args.x_dont_care
+    # The reference's reads past an array's end, which the RTL leaves open and synthesis fills at will
+    if not (inputs / "findings.txt").is_file():
+        return False, f"FAIL {name}: the reference's findings were not written (log {work / 'ref.log'})"
+    findings = (inputs / "findings.txt").read_text(errors="replace").splitlines()
+    past_end = sum("can pass the end of" in line for line in findings)
+    if x_dont_care and not any(line.startswith("x ") for line in findings):
+        return False, f"FAIL {name}: x taken as don't care, but the reference holds no x ({inputs / 'findings.txt'})"
     write_job(work / "job.yaml", module, top, args.lib, args.clock, args.timeout, args.threads, args.memory,
-              routed, control_rule)
+              routed, control_rule, x_dont_care)
     # The checker's own budget ends it first; past that, its whole process group is stopped
     with open(work / "eqcheck.out", "w") as log:
         process = subprocess.Popen([args.eqcheck, "--config", "job.yaml"], cwd=work, stdout=log,
@@ -176,11 +184,16 @@ def run_check(args, name, module, parameters, netlist, stages, routed, boxes=())
         report = {}
     verdict = report.get("verdict", "no report")
     wall = report.get("resources", {}).get("wall_s")
+    peak = report.get("resources", {}).get("peak_rss_mb")
     detail = f"{cells - physical} cells, {seconds:.0f} s" + (f" ({wall:.0f} s checking)" if wall else "")
+    if peak:
+        detail += f", peak {peak / 1024:.1f} GB"
     if routed:
         detail += f", {physical} fill and tap cells dropped"
     if not control_rule:
         detail += ", control rule off"
+    if x_dont_care:
+        detail += f", x of the RTL as don't care ({past_end} reads past an end)"
     problems = []
     if status != 0:
         problems.append(f"exit {status}")
@@ -232,6 +245,8 @@ def main():
     parser.add_argument("--only", nargs="*", help="names of the checks to run (top and unit names)")
     parser.add_argument("--control-rule-off", nargs="*", default=[],
                         help="checks whose job leaves out the checker's rule against pulses on clocks and clears")
+    parser.add_argument("--x-dont-care", nargs="*", default=[],
+                        help="checks in which an x of the RTL may take whatever value the netlist has")
     parser.add_argument("--clock", nargs="+", default=["clk_i"], help="every clock input")
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds per check")
     parser.add_argument("--memory", type=int, default=0, help="memory budget per check in GB")

@@ -85,12 +85,16 @@ EQCHECK_MEMORY_GB ?= 16
 # drives the clears, has no partner of its own polarity in the RTL and the checker's rule against pulses
 # on clocks and clears leaves the proof undecided; these checks run without that rule
 EQCHECK_CONTROL_RULE_OFF ?= glue top routed/small_units
+# The channel preprocessor reads past the end of some arrays (its gram and column steps), where the
+# reference holds an x and the netlist whatever synthesis chose; with that x free no relation between
+# the registers is found, so these checks let it take the netlist's value
+EQCHECK_X_DONT_CARE ?= routed/chan_preproc top
 define EQUIV_RECIPE
 	@for lib in $(SLOW_LIBS); do test -f $$lib || { echo "ERROR: missing $$lib"; exit 1; }; done
 	@mkdir -p $(EQCHECK_DIR)
 	python3 tools/eqcheck.py --work $(EQCHECK_DIR) --file-list $(SYNTH_FILELIST) --top $(TOP) \
 	  --synth-dir $(SYNTH_DIR) --pnr-dir $(PNR_DIR) --units $(EQCHECK_UNITS) --sdc syn/constraints.sdc --clock clk_i \
-	  --control-rule-off $(EQCHECK_CONTROL_RULE_OFF) \
+	  --control-rule-off $(EQCHECK_CONTROL_RULE_OFF) --x-dont-care $(EQCHECK_X_DONT_CARE) \
 	  --timeout $(EQCHECK_TIMEOUT) --memory $(EQCHECK_MEMORY_GB) --threads $(NPROC) \
 	  --gatesyn $(GATESYN) --eqcheck $(EQCHECK) $(if $(EQCHECK_CHECKS),--only $(EQCHECK_CHECKS)) \
 	  --lib $(SLOW_LIBS) 2>&1 | tee $(EQCHECK_DIR)/summary.txt; exit $${PIPESTATUS[0]}
