@@ -85,8 +85,8 @@ Every figure names the make target that measured it. Targets are the requirement
 | Line and branch coverage of rtl/ | 90% each | 99.2% of lines (2,430 of 2,449) and 96.7% of branches (520 of 538) over the whole design from 110 runs, 13 of them top-level; the top level alone reaches 99.2% and 96.4%; per-unit table in the CI log | `make coverage` (in `make ci`) |
 | Test plan's cover points | every bin hit | 82 of 82 bins hit, every one at the top level; the RTL's 10 cover properties hit | `make coverage` (in `make ci`) |
 | Layout, unit by unit at full size, 600 MHz at WC and BC | every net routed, no DRC, no negative setup or hold slack | 8 of 10 units pass. All ten: every net routed, 0 router DRC violations, hold met at both corners, setup met at BC. Setup at WC missed by 3.7 ps in rotation and 1.9 ps in the small units; 1,166,580 cells and 258,024 um^2 in all (table below) | `make pnr` |
-| Routed units equal to their RTL | proved (exit 0) | 9 of 10 proved (exit 0): the four tree layers (58,282 to 226,694 cells, up to 169 s each), soft output, rotation, the channel store with its 40 macros at their pins, the output buffer and the small units; the channel preprocessor (193,064 cells) ended undecided (exit 2) after 1,127 s at an 8 GB budget | `make equiv` |
-| Synthesized top equal to the RTL | proved (exit 0) | not proved: the check of the whole 868,349-cell netlist ended undecided (exit 2) after 42 minutes, short of memory at a 6 GB budget; the top's glue between the units, with every unit a black box, is proved (3,677 cells, exit 0) | `make equiv` |
+| Routed units equal to their RTL | proved (exit 0) | 10 of 10 proved (exit 0): the four tree layers (58,282 to 226,694 cells, up to 169 s each), soft output, rotation, the channel store with its 40 macros at their pins, the output buffer and the small units; the channel preprocessor (193,064 cells) in 268 s at a peak of 4.8 GB, with the x at its ten reads past an array's end taken as don't care (below) | `make equiv` |
+| Synthesized top equal to the RTL | proved (exit 0) | not proved: the check of the whole 868,349-cell netlist ended undecided (exit 2) after 42 minutes, short of memory at a 6 GB budget, and again after 2,991 s at a 12 GB budget (peak 9.4 GB, the same job run by hand); the top's glue between the units, with every unit a black box, is proved (3,677 cells, exit 0) | `make equiv` |
 | Synthesized top from X: control outputs known after reset | all seven known | all seven known for 64 cycles after release (s_y_tready_o, s_chan_tready_o and pready_o 1, the others 0) | `make gatesim` |
 | Synthesized top in a top-level test | passes | `smoke_qpsk_k4` passes on the 868,349-cell netlist with all 361 beat checks against the model, 28 s | `make gatesim` |
 | CI time (`.ci/run` on a clean clone, empty HOME) | about 30 minutes, at most 120 | 1,476 s on this 8-core machine (10,445 CPU seconds), 167 checks passed; an earlier run of the same checks took 1,360 s (8,107 CPU seconds); about 90 minutes on 2 cores by CPU seconds (an estimate, not a run) | `.ci/run` |
@@ -236,17 +236,22 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
   so that unit carries logic the top's synthesis removes.
 - The channel store's synthesis self-check simulated 2 of its 2,058 words rather than proving them; the
   routed store was proved equal to its RTL by the equivalence checker (below).
-- Equivalence of the routed channel preprocessor: undecided (exit 2) after 1,127 s at an 8 GB memory
-  budget, the checker finding no relation between the registers. It was not retried with more memory or
-  time. The other nine routed units are proved.
-- Equivalence: the whole synthesized top was not proved (undecided, exit 2, after 42 minutes at a 6 GB
-  memory budget); `make equiv` gives it 16 GB, which was not tried because the layouts held the memory.
-  The synthesis keeps unit borders but optimizes across them, so the top's own netlist cannot be checked
-  unit by unit; the routed units and the glue are checked instead, which covers the design by composition
-  and not by one proof. A planted fault in the child generator ended undecided (exit 2) after 855 s rather
-  than failing (exit 1), so a real fault costs the whole time budget. Checks that hold the reset
-  synchronizer (the glue, the top and the small units) run without the checker's rule against pulses on
-  clocks and clears, because the kit's flops hold the complement of their data and that rule left them
-  undecided.
+- Equivalence: the channel preprocessor reads past the end of an array in ten places (the gram step's
+  four-entry lane tables, indexed by a group counter that runs past them, and the column step's operand
+  arrays). The RTL gives x there and synthesis any value, and with that x free the checker found no
+  relation between the registers of the routed preprocessor (undecided, exit 2, after 1,127 s at 8 GB,
+  and after 2,851 s with the reset named). Its check and the top's therefore take the x as don't care,
+  so what the netlist does at those reads is not checked. Tables padded to a power of two or clamped
+  indexes would remove the x.
+- Equivalence: the whole synthesized top was not proved. It ended undecided (exit 2) after 42 minutes at
+  a 6 GB memory budget, and after 2,991 s at 12 GB (peak 9.4 GB) with the x as don't care, the checker
+  running short of time or memory while reading the synthesis stages both times. The synthesis keeps unit
+  borders but optimizes across them, so its unit modules have other ports than the RTL and the top's
+  own netlist cannot be checked unit by unit; the routed units and the glue are checked instead, which
+  covers the design by composition and not by one proof. A planted fault in the child generator ended
+  undecided (exit 2) after 855 s rather than failing (exit 1), so a real fault costs the whole time
+  budget. Checks that hold the reset synchronizer (the glue, the top and the small units) run without
+  the checker's rule against pulses on clocks and clears, because the kit's flops hold the complement of
+  their data and that rule left them undecided.
 - Gate level: the reset check tries one idle input pattern only, and the LLR data, TKEEP, TUSER and TLAST
   outputs stay unknown after reset until the first beat, while `m_llr_tvalid_o` is 0.
