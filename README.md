@@ -85,7 +85,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | Line and branch coverage of rtl/ | 90% each | 99.2% of lines (2,430 of 2,449) and 96.7% of branches (520 of 538) over the whole design from 110 runs, 13 of them top-level; the top level alone reaches 99.2% and 96.4%; per-unit table in the CI log | `make coverage` (in `make ci`) |
 | Test plan's cover points | every bin hit | 82 of 82 bins hit, every one at the top level; the RTL's 10 cover properties hit | `make coverage` (in `make ci`) |
 | Layout, unit by unit at full size, 600 MHz at WC and BC | every net routed, no DRC, no negative setup or hold slack | 8 of 10 units pass. All ten: every net routed, 0 router DRC violations, hold met at both corners, setup met at BC. Setup at WC missed by 3.7 ps in rotation and 1.9 ps in the small units; 1,166,580 cells and 258,024 um^2 in all (table below) | `make pnr` |
-| Routed units equal to their RTL | proved (exit 0) | 10 of 10 proved (exit 0), with the glue, in one run of 1,239 s: the four tree layers (58,282 to 226,694 cells, up to 260 s and 4.1 GB each), soft output, rotation, the channel store with its 40 macros at their pins, the output buffer and the small units; the channel preprocessor (193,064 cells) in 268 s at a peak of 4.8 GB, with the x at its ten reads past an array's end taken as don't care (below) | `make equiv` |
+| Routed units equal to their RTL | proved (exit 0) | 10 of 10 proved (exit 0), with the glue, in two runs of 1,239 s in all: the four tree layers (58,282 to 226,694 cells, up to 260 s and 4.1 GB each), soft output, rotation, the channel store with its 40 macros at their pins, the output buffer and the small units; the channel preprocessor (193,064 cells) in 268 s at a peak of 4.8 GB, with the x at its ten reads past an array's end taken as don't care (below) | `make equiv` |
 | Synthesized top equal to the RTL | proved (exit 0) | not proved: the check of the whole 868,349-cell netlist ended undecided (exit 2) after 42 minutes, short of memory at a 6 GB budget, and again after 2,991 s at a 12 GB budget (peak 9.4 GB, the same job run by hand); the top's glue between the units, with every unit a black box, is proved (3,677 cells, exit 0) | `make equiv` |
 | Synthesized top from X: control outputs known after reset | all seven known | all seven known for 64 cycles after release (s_y_tready_o, s_chan_tready_o and pready_o 1, the others 0) | `make gatesim` |
 | Synthesized top in a top-level test | passes | `smoke_qpsk_k4` passes on the 868,349-cell netlist with all 361 beat checks against the model, 28 s | `make gatesim` |
