@@ -72,6 +72,10 @@ HEAVY_BENCHES = ("tree_layer",)
 HEAVY_FILES = 8
 # Statements per generated C++ file and function, so that the large builds compile in parallel
 OUTPUT_SPLIT = 5000
+# Rules beside Verilator's makefile: the target runtime builds Verilator's runtime objects alone
+EXTRA_MAKEFILE = """\
+runtime: $(VK_GLOBAL_OBJS)
+"""
 INCLUDE_DIR = "rtl"
 FAIL_LINE = re.compile(r"%Error|Error:|\bERROR\b|assert\w*\W.*\bfail|\bfail\w*\W.*\bassert", re.IGNORECASE)
 PASS_LINE = re.compile(r"^TEST PASSED", re.MULTILINE)
@@ -238,6 +242,8 @@ class Runner:
         self.lock = threading.Lock()
         self.results = []
         self.compiles = {}
+        self.runtime_locks = {}
+        self.runtime_built = set()
         self.vltstd = None
         self.team_run = os.environ.get("TEAM_SIM_RUN", "")
         self.team_dpi = os.environ.get("TEAM_SIM_DPI", "")
@@ -385,21 +391,26 @@ class Runner:
                     raise RuntimeError(f"build {'timed out' if timed_out else 'failed'}, see {work / 'build.log'}")
 
             # C++ compile, over as many cores as the split files can use
+            level = self.cxx_level(bench, build)
+            (work / "obj" / "runner.mk").write_text(EXTRA_MAKEFILE)
+            command = [
+                os.environ.get("MAKE", "make"), "-C", work / "obj", "-f", f"V{bench.top}.mk", "-f", "runner.mk",
+                f"OPT_FAST={level}", f"OPT_SLOW={level}", f"OPT_GLOBAL={level}",
+            ]
             sources = len(list((work / "obj").glob("*.cpp")))
+            # Verilator's runtime, and a mutant's unchanged modules, compile the same in every build
+            cached = shutil.which("ccache") is not None
+            if cached:
+                command.append("OBJCACHE=ccache")
+            runtime_wall, runtime_cpu = self.build_runtime(command, work, level, rank) if cached else (0.0, 0.0)
             most = max(1, min(self.cores.total, sources))
             least = min(most, max(1, self.cores.total // 2)) if sources >= HEAVY_FILES else 1
             with self.cores.hold(most, least=least, rank=rank) as cores:
-                level = self.cxx_level(bench, build)
-                command = [
-                    os.environ.get("MAKE", "make"), "-C", work / "obj", "-f", f"V{bench.top}.mk", "-j", str(cores),
-                    f"OPT_FAST={level}", f"OPT_SLOW={level}", f"OPT_GLOBAL={level}",
-                ]
-                # Verilator's runtime, and a mutant's unchanged modules, compile the same in every build
-                if shutil.which("ccache"):
-                    command.append("OBJCACHE=ccache")
                 started = time.monotonic()
-                status, timed_out, cpu = self.run(command, work / "compile.log", self.args.compile_timeout)
-                steps.append(("compile", time.monotonic() - started, cpu))
+                status, timed_out, cpu = self.run(
+                    command + ["-j", str(cores)], work / "compile.log", self.args.compile_timeout
+                )
+                steps.append(("compile", time.monotonic() - started + runtime_wall, cpu + runtime_cpu))
             if status != 0 or not info["binary"].exists():
                 raise RuntimeError(f"build {'timed out' if timed_out else 'failed'}, see {work / 'compile.log'}")
             self.log_build(bench, build, simulator, {"steps": steps, "cores": cores})
@@ -416,6 +427,23 @@ class Runner:
         if simulator != "verilator":
             info["library"] = work / "libdpi.so" if bench.csrc else None
         return info
+
+    def build_runtime(self, command, work, level, rank):
+        """Verilator's runtime objects, the same in every build of one optimization level: the first build of
+        a level compiles them alone while the others wait, so that those take them from the compiler cache
+        rather than compile them at the same time. Returns wall and CPU seconds; a failure shows in the
+        compile that follows."""
+        with self.lock:
+            lock = self.runtime_locks.setdefault(level, threading.Lock())
+        with lock:
+            if level in self.runtime_built:
+                return 0.0, 0.0
+            with self.cores.hold(1, rank=rank):
+                started = time.monotonic()
+                status, _, cpu = self.run(command + ["runtime"], work / "runtime.log", self.args.compile_timeout)
+            if status == 0:
+                self.runtime_built.add(level)
+            return time.monotonic() - started, cpu
 
     @staticmethod
     def keep_only_binary(obj, binary):
