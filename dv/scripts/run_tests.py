@@ -72,8 +72,13 @@ HEAVY_BENCHES = ("tree_layer",)
 HEAVY_FILES = 8
 # Statements per generated C++ file and function, so that the large builds compile in parallel
 OUTPUT_SPLIT = 5000
-# Rules beside Verilator's makefile: the target runtime builds Verilator's runtime objects alone
+# Rules beside Verilator's makefile. The runner gives the model's fast and slow halves the same flags, so
+# the slow half takes the fast half's precompiled header rather than compile it again. The target runtime
+# builds Verilator's runtime objects alone.
 EXTRA_MAKEFILE = """\
+$(VK_PCH_H).slow.gch: $(VK_PCH_H).fast.gch
+\tln -f $< $@
+
 runtime: $(VK_GLOBAL_OBJS)
 """
 INCLUDE_DIR = "rtl"
