@@ -67,11 +67,15 @@ CXX_OPT = {
     "tree_layer": "-O1",
 }
 # Unit benches whose Verilator builds take as long as the top level's, started with it; a compile of at
-# least HEAVY_FILES generated files waits for half the cores rather than start on one
+# least HEAVY_FILES groups of generated files waits for half the cores rather than start on one
 HEAVY_BENCHES = ("tree_layer",)
 HEAVY_FILES = 8
 # Statements per generated C++ file and function, so that the large builds compile in parallel
 OUTPUT_SPLIT = 5000
+# The generated C++ files compile in groups of about this many bytes. A file compiled alone reads the
+# model's headers again and compiles its own copies of their inline functions, which took more CPU time
+# than its own code: 40 files of the top level took 60 CPU seconds one by one and 30 together.
+GROUP_BYTES = 8_000_000
 # Rules beside Verilator's makefile. The runner gives the model's fast and slow halves the same flags, so
 # the slow half takes the fast half's precompiled header rather than compile it again. The target runtime
 # builds Verilator's runtime objects alone.
@@ -164,6 +168,44 @@ def files_of(list_path, seen=None):
             found.append(ROOT / word)
         index += 1
     return found
+
+
+def group_sources(obj, prefix):
+    """Packs the generated C++ files of a Verilator build into groups of about GROUP_BYTES, largest first,
+    each written as a file that includes its members. Returns the names of the group files, or a single name
+    where everything fits in one group."""
+    lists = ("VM_CLASSES_FAST", "VM_CLASSES_SLOW", "VM_SUPPORT_FAST", "VM_SUPPORT_SLOW")
+    names = []
+    current = None
+    for line in (obj / f"{prefix}_classes.mk").read_text().splitlines():
+        head = re.match(r"(\w+)\s*\+=\s*\\$", line)
+        if head:
+            current = head.group(1) if head.group(1) in lists else None
+        elif not line.strip():
+            current = None
+        elif current:
+            names += line.replace("\\", " ").split()
+    if not names:
+        raise RuntimeError(f"no generated C++ files listed in {obj / (prefix + '_classes.mk')}")
+    sizes = {name: (obj / f"{name}.cpp").stat().st_size for name in names}
+    groups = []
+    for name in sorted(names, key=lambda name: -sizes[name]):
+        for group in groups:
+            if group[0] + sizes[name] <= GROUP_BYTES:
+                group[0] += sizes[name]
+                group[1].append(name)
+                break
+        else:
+            groups.append([sizes[name], [name]])
+    if len(groups) == 1:
+        return [prefix]
+    result = []
+    for number, (_, members) in enumerate(groups):
+        group = f"{prefix}__group_{number}"
+        members.sort(key=names.index)
+        (obj / f"{group}.cpp").write_text("".join(f'#include "{name}.cpp"\n' for name in members))
+        result.append(group)
+    return result
 
 
 class Testbench:
@@ -395,14 +437,21 @@ class Runner:
                 if status != 0:
                     raise RuntimeError(f"build {'timed out' if timed_out else 'failed'}, see {work / 'build.log'}")
 
-            # C++ compile, over as many cores as the split files can use
+            # C++ compile, over as many cores as the groups of generated files can use
             level = self.cxx_level(bench, build)
             (work / "obj" / "runner.mk").write_text(EXTRA_MAKEFILE)
+            groups = group_sources(work / "obj", f"V{bench.top}")
             command = [
                 os.environ.get("MAKE", "make"), "-C", work / "obj", "-f", f"V{bench.top}.mk", "-f", "runner.mk",
                 f"OPT_FAST={level}", f"OPT_SLOW={level}", f"OPT_GLOBAL={level}",
             ]
-            sources = len(list((work / "obj").glob("*.cpp")))
+            sources = len(groups)
+            if sources == 1:
+                # Verilator's own single-file build, which needs no precompiled header
+                command.append("VM_PARALLEL_BUILDS=0")
+            else:
+                command += [f"VM_CLASSES_FAST={' '.join(groups)}", "VM_CLASSES_SLOW=", "VM_SUPPORT_FAST=",
+                            "VM_SUPPORT_SLOW="]
             # Verilator's runtime, and a mutant's unchanged modules, compile the same in every build
             cached = shutil.which("ccache") is not None
             if cached:
