@@ -89,7 +89,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | Synthesized top equal to the RTL | proved (exit 0) | not proved: the check of the whole 868,349-cell netlist ended undecided (exit 2) after 42 minutes, short of memory at a 6 GB budget, and again after 2,991 s at a 12 GB budget (peak 9.4 GB, the same job run by hand); the top's glue between the units, with every unit a black box, is proved (3,677 cells, exit 0) | `make equiv` |
 | Synthesized top from X: control outputs known after reset | all seven known | all seven known for 64 cycles after release (s_y_tready_o, s_chan_tready_o and pready_o 1, the others 0) | `make gatesim` |
 | Synthesized top in a top-level test | passes | `smoke_qpsk_k4` passes on the 868,349-cell netlist with all 361 beat checks against the model, 28 s | `make gatesim` |
-| CI time (`.ci/run` on a clean clone, empty HOME) | about 30 minutes, at most 120 | 1,476 s on this 8-core machine (10,445 CPU seconds), 167 checks passed; an earlier run of the same checks took 1,360 s (8,107 CPU seconds); about 90 minutes on 2 cores by CPU seconds (an estimate, not a run) | `.ci/run` |
+| CI time (`.ci/run` on a clean clone, empty HOME) | about 30 minutes, at most 120 | 1,476 s on this 8-core machine (10,445 CPU seconds), 167 checks passed, before the Verilator builds were compiled in groups; those builds then took 1,798 CPU seconds in place of 3,834 (all 34 builds of `make test`, run alone and not in `.ci/run`), which puts a run at about 8,400 CPU seconds and 70 minutes on 2 cores (an estimate, not a run) | `.ci/run` |
 
 The accuracy runs use fixed-seed 15-tap Rayleigh channels (100 ns RMS delay), and the harness checks
 every output beat against the bit-exact model. Their SNR points, intervals and run times are in
