@@ -40,6 +40,13 @@ package dh_tb_test_pkg;
         "corner_channels": corner_channels();
         "far_estimate": far_estimate();
         "cluster_sizing": cluster_sizing();
+        "credit_limit": credit_limit();
+        "commit_after_drop": commit_after_drop();
+        "status_races": status_races();
+        "reset_random": reset_random();
+        "config_at_acceptance": config_at_acceptance();
+        "qam256_edges": qam256_edges();
+        "register_decode": register_decode();
         default: $fatal(1, "unknown test '%s'", name);
       endcase
       finish();
@@ -678,6 +685,597 @@ package dh_tb_test_pkg;
       check_counters();
       sb.check(sb.vec_out == vectors && sb.err_seen[0] == vectors,
                $sformatf("%0d beats, %0d without error, expected %0d", sb.vec_out, sb.err_seen[0], vectors));
+    endtask
+
+    // Outstanding vectors after every edge, never more than the output buffer holds
+    int unsigned outstanding_max;
+    bit credit_watch_on;
+
+    task watch_credits();
+      credit_watch_on = 1'b1;
+      outstanding_max = 0;
+      while (credit_watch_on) begin
+        @(negedge ctrl.clk);
+        if (sb.outstanding() > outstanding_max) outstanding_max = sb.outstanding();
+        if (sb.outstanding() > OUT_DEPTH) begin
+          sb.fail($sformatf("%0d vectors outstanding, the output buffer holds %0d", sb.outstanding(), OUT_DEPTH));
+        end
+      end
+    endtask
+
+    // One cycle of m_llr_tready_i high while the sink holds it low, once a beat is waiting. The
+    // write lands after the sink's own at the falling edge, so it wins for that cycle.
+    task pulse_ready();
+      int unsigned waited = 0;
+      @(negedge ctrl.clk);
+      while (!llr_vif.tvalid && waited < 1000) begin
+        @(negedge ctrl.clk);
+        waited++;
+      end
+      #1;
+      llr_vif.tready = 1'b1;
+      @(posedge ctrl.clk);
+    endtask
+
+    // The output buffer at its credit limit. With m_llr_tready_i low the block takes exactly
+    // OUT_DEPTH vectors, two sets load at full rate and commit behind them, and single beats taken
+    // at intervals around VEC_II each let exactly one more vector in.
+    task credit_limit();
+      int unsigned tones = 8;
+      int unsigned gaps[7] = '{0, 1, VEC_II - 2, VEC_II - 1, VEC_II, VEC_II + 1, 2 * VEC_II};
+      int unsigned return_max = 0;
+      int unsigned queued = 0;
+      power_on();
+      configure(k_full(), mixed_modulation());
+      queue_set(0, tones, 1'b1);
+      wait_commits(1);
+      fork
+        watch_credits();
+      join_none
+
+      // Output blocked
+      y_drv.valid_percent = 100;
+      sink.hold_low = 1'b1;
+      queue_vectors(OUT_DEPTH + 24, 0, tones);
+      queued += OUT_DEPTH + 24;
+      cycles((OUT_DEPTH + 4) * VEC_II + 2 * LATENCY_TARGET);
+      sb.check(sb.outstanding() == OUT_DEPTH && y_drv.backlog() == 24,
+               $sformatf("output blocked: %0d vectors taken, the output buffer holds %0d", sb.outstanding(),
+                         OUT_DEPTH));
+      @(negedge ctrl.clk);
+      sb.check(y_vif.tvalid && !y_vif.tready, "s_y_tready_o high with the output buffer full");
+
+      // Two sets back to back at full rate, the output still blocked. The second overwrites the bank
+      // that every buffered vector read.
+      begin
+        int unsigned commits_before = sb.commits;
+        int unsigned beats_before = sb.chan_beats;
+        int unsigned ended_before = sb.sets_ended;
+        longint unsigned first_beat;
+        longint unsigned second_tlast;
+        int unsigned bound;
+        chan_drv.valid_percent = 100;
+        queue_set(0, tones);
+        queue_set(0, tones);
+        while (sb.chan_beats == beats_before) @(negedge ctrl.clk);
+        first_beat = sb.cycle;
+        while (sb.sets_ended < ended_before + 2 && sb.cycle < first_beat + 4000) @(negedge ctrl.clk);
+        second_tlast = sb.tlast_cycle;
+        wait_commits(commits_before + 2);
+        // Each set takes its tones at CHAN_II, the first set's commit holds the second off, and the
+        // bank it overwrites has no reader left
+        bound = 2 * ((tones - 1) * CHAN_II + N_ANT - 1) + COMMIT_BOUND + 1 + 8;
+        $display("MEASURE blocked_two_sets_first_beat_to_second_tlast=%0d bound=%0d", second_tlast - first_beat,
+                 bound);
+        sb.check(second_tlast - first_beat <= 64'(bound),
+                 $sformatf("two sets with the output blocked took %0d cycles from the first beat to the second TLAST, bound %0d",
+                           second_tlast - first_beat, bound));
+        sb.check(sb.outstanding() == OUT_DEPTH, "the buffered vectors changed while the sets loaded");
+      end
+
+      // Single beats at each interval, the input always backlogged
+      foreach (gaps[g]) begin
+        queue_vectors(OUT_DEPTH, 0, tones);
+        queued += OUT_DEPTH;
+        for (int p = 0; p < 24; p++) begin
+          bit was_full = sb.outstanding() == OUT_DEPTH;
+          int unsigned vec_in_before = sb.vec_in;
+          longint unsigned taken;
+          pulse_ready();
+          taken = sb.cycle;
+          // Room for one more: the next acceptance, when pacing allows it at once
+          if (was_full && sb.cycle - sb.last_accept_cycle >= 64'(VEC_II)) begin
+            int unsigned waited = 0;
+            while (sb.vec_in == vec_in_before && waited < 4 * VEC_II) begin
+              @(negedge ctrl.clk);
+              waited++;
+            end
+            if (sb.vec_in != vec_in_before && int'(sb.last_accept_cycle - taken) > int'(return_max)) begin
+              return_max = int'(sb.last_accept_cycle - taken);
+            end
+            sb.check(sb.vec_in != vec_in_before,
+                     $sformatf("no vector taken within %0d cycles of a beat leaving a full buffer", 4 * VEC_II));
+          end
+          repeat (gaps[g]) @(negedge ctrl.clk);
+        end
+        // Blocked again: the buffer refills to exactly its depth, so no credit was lost or made
+        cycles((OUT_DEPTH + 2) * VEC_II + LATENCY_TARGET);
+        sb.check(sb.outstanding() == OUT_DEPTH,
+                 $sformatf("after single beats %0d cycles apart the buffer holds %0d vectors, expected %0d",
+                           gaps[g], sb.outstanding(), OUT_DEPTH));
+      end
+      $display("MEASURE credit_return_cycles_max=%0d outstanding_max=%0d", return_max, outstanding_max);
+      sb.check(outstanding_max == OUT_DEPTH, $sformatf("at most %0d vectors outstanding, the buffer holds %0d",
+                                                       outstanding_max, OUT_DEPTH));
+      drain();
+      credit_watch_on = 1'b0;
+      check_counters();
+      sb.check(sb.vec_out == queued && sb.err_seen[0] == queued,
+               $sformatf("%0d beats, %0d without error, expected %0d", sb.vec_out, sb.err_seen[0], queued));
+    endtask
+
+    // Sets whose last tone is dropped, and sets with no tone at all, while vectors stream. A set
+    // commits only once its last written record is in the store, so a vector right after the commit
+    // reads the new record of the tone written just before the drop.
+    task commit_after_drop();
+      int unsigned tones = 4;
+      power_on();
+      configure(k_full(), mixed_modulation());
+      queue_set(0, tones, 1'b1);
+      wait_commits(1);
+      y_drv.valid_percent = 100;
+      chan_drv.valid_percent = 100;
+      sink.always_ready();
+      for (int round = 0; round < 4; round++) begin
+        for (int variant = 0; variant < 7; variant++) begin
+          dh_tb_tone_t tone;
+          int unsigned commits_before = sb.commits;
+          int unsigned ended_before = sb.sets_ended;
+          int unsigned waited = 0;
+          int good = $urandom_range(tones - 1);
+          cycles($urandom_range(VEC_II - 1));
+          if (variant < 5) begin
+            tone = channel[good];
+            tone.nvar = random_nvar();
+            queue_tone(good, tone, 1'b0);
+          end
+          tone = random_tone(random_nvar());
+          case (variant)
+            // a complete tone out of range, after a good tone and alone
+            0, 5: for (int c = 0; c < N_ANT; c++) chan_drv.push(chan_beat(tone, N_TONES + 3, c, c == N_ANT - 1));
+            // a column skipped
+            1: begin
+              chan_drv.push(chan_beat(tone, tones + 1, 0, 1'b0));
+              for (int c = 2; c < N_ANT; c++) chan_drv.push(chan_beat(tone, tones + 1, c, c == N_ANT - 1));
+              if (N_ANT == 2) chan_drv.push(chan_beat(tone, tones + 1, 1, 1'b1));
+            end
+            // the tone index changes after column 0
+            2: begin
+              chan_drv.push(chan_beat(tone, tones + 1, 0, 1'b0));
+              for (int c = 1; c < N_ANT; c++) chan_drv.push(chan_beat(tone, tones + 2, c, c == N_ANT - 1));
+            end
+            // TLAST before the last column
+            3: for (int c = 0; c < N_ANT - 1; c++) chan_drv.push(chan_beat(tone, tones + 1, c, c == N_ANT - 2));
+            // TLAST on a beat discarded while waiting for column 0, after a good tone and alone
+            default: chan_drv.push(chan_beat(tone, tones + 1, 1, 1'b1));
+          endcase
+          while (sb.commits == commits_before && waited < 4000) begin
+            if (y_drv.backlog() < 2) begin
+              // mostly the tone written last, also others and one never written
+              int choice = $urandom_range(5);
+              queue_vector((choice < 3) ? good : (choice < 5) ? $urandom_range(tones - 1) : tones + 1);
+            end
+            @(posedge ctrl.clk);
+            waited++;
+          end
+          sb.check(sb.commits == commits_before + 1 && sb.sets_ended == ended_before + 1,
+                   $sformatf("variant %0d: %0d commits and %0d set ends within %0d cycles", variant,
+                             sb.commits - commits_before, sb.sets_ended - ended_before, waited));
+          for (int v = 0; v < 3; v++) queue_vector(good);
+          wait_y_backlog(0);
+        end
+      end
+      drain();
+      check_counters();
+      $display("MEASURE sets=%0d vectors_in_commit_cycle=%0d vectors_within_vec_ii_after_commit=%0d", sb.commits,
+               sb.accept_in_commit_cycle, sb.accept_near_commit);
+      sb.check(sb.err_seen[1] == 0 && sb.err_seen[2] == 0, "a vector with code 1 or 2 where none was sent");
+    endtask
+
+    // STATUS writes of one that complete a few edges before, at and after the edge of an event. The
+    // specification keeps a bit set when its event and the clear meet at one edge. The scoreboard
+    // applies a clear after the events of the same edge, so this test judges STATUS on its own and
+    // clears every bit, at a quiet time, before the scoreboard reads STATUS again.
+    longint unsigned race_write_edge;
+
+    task write_at_edge(logic [11:0] addr, logic [31:0] data, longint unsigned edge_cycle);
+      // A write started at the falling edge after edge c completes at edge c + 3
+      while (sb.cycle + 3 < edge_cycle) @(negedge ctrl.clk);
+      write(addr, data);
+      race_write_edge = sb.last_apb_cycle;
+    endtask
+
+    task status_races();
+      logic [31:0] value;
+      int commit_latency;
+      int offsets_hit[int];
+      power_on();
+      configure(k_small(), uniform_modulation(0));
+      sink.always_ready();
+      y_drv.valid_percent = 100;
+      chan_drv.valid_percent = 100;
+
+      // VEC_NO_SET: one vector before any set, the clear completing d edges after its acceptance
+      for (int d = -3; d <= 8; d++) begin
+        longint unsigned base;
+        longint unsigned accept_edge;
+        int offset;
+        cycles(2 * VEC_II);
+        @(negedge ctrl.clk);
+        base = sb.cycle;
+        fork
+          begin
+            // pushed after the falling edge that follows edge c, taken at edge c + 2
+            while (sb.cycle + 64'(d) < base + 13) @(negedge ctrl.clk);
+            #1;
+            queue_vector(0);
+          end
+          write_at_edge(REG_STATUS, 32'h0000_0001, base + 15);
+        join
+        wait_y_backlog(0);
+        accept_edge = sb.last_accept_cycle;
+        offset = int'(race_write_edge) - int'(accept_edge);
+        drain();
+        read(REG_STATUS, value);
+        $display("MEASURE status_race event=vec_no_set write_minus_accept=%0d status=0x%02h", offset, value[7:0]);
+        // A clear before or at the acceptance edge cannot remove the bit
+        if (offset <= 0) begin
+          sb.check(value[0] == 1'b1, $sformatf("VEC_NO_SET clear %0d edges after the acceptance removed the bit",
+                                                offset));
+        end
+        write(REG_STATUS, 32'h0000_00FF);
+      end
+
+      // SET_COMMIT: the commit edge of a one-tone set, measured once, then the clear aimed around it
+      queue_set(0, 1, 1'b1);
+      wait_commits(1);
+      commit_latency = int'(sb.last_commit_cycle - sb.tlast_cycle);
+      cycles(2 * CHAN_II);
+      write(REG_STATUS, 32'h0000_00FF);
+      for (int d = -3; d <= 3; d++) begin
+        int unsigned commits_before = sb.commits;
+        int unsigned ended_before = sb.sets_ended;
+        int offset;
+        queue_set(0, 1);
+        while (sb.sets_ended == ended_before) @(negedge ctrl.clk);
+        write_at_edge(REG_STATUS, 32'h0000_0080, sb.tlast_cycle + 64'(commit_latency + d));
+        wait_commits(commits_before + 1);
+        offset = int'(race_write_edge) - int'(sb.last_commit_cycle);
+        offsets_hit[offset] = 1;
+        cycles(4);
+        read(REG_STATUS, value);
+        $display("MEASURE status_race event=set_commit write_minus_commit=%0d status=0x%02h", offset, value[7:0]);
+        sb.check(value[7] == (offset <= 0),
+                 $sformatf("SET_COMMIT clear %0d edges after the commit edge: STATUS 0x%02h, bit 7 should be %0d",
+                           offset, value[7:0], offset <= 0));
+        cycles(2 * CHAN_II);
+        write(REG_STATUS, 32'h0000_00FF);
+      end
+      sb.check(offsets_hit.exists(0), "no clear of SET_COMMIT met its commit edge");
+
+      // CHAN_ALIGN: a discarded beat, the clear completing d edges after its acceptance
+      for (int d = -3; d <= 8; d++) begin
+        longint unsigned base;
+        longint unsigned accept_edge;
+        int unsigned beats_before = sb.chan_beats;
+        int offset;
+        cycles(2 * CHAN_II);
+        @(negedge ctrl.clk);
+        base = sb.cycle;
+        fork
+          begin
+            while (sb.cycle + 64'(d) < base + 13) @(negedge ctrl.clk);
+            #1;
+            chan_drv.push(chan_beat(random_tone(random_nvar()), 2, 1, 1'b0));
+            while (sb.chan_beats == beats_before) @(negedge ctrl.clk);
+            accept_edge = sb.cycle;
+          end
+          write_at_edge(REG_STATUS, 32'h0000_0008, base + 15);
+        join
+        offset = int'(race_write_edge) - int'(accept_edge);
+        cycles(16);
+        read(REG_STATUS, value);
+        $display("MEASURE status_race event=chan_align write_minus_accept=%0d status=0x%02h", offset, value[7:0]);
+        if (offset <= 0) begin
+          sb.check(value[3] == 1'b1, $sformatf("CHAN_ALIGN clear %0d edges after the beat removed the bit", offset));
+        end
+        write(REG_STATUS, 32'h0000_00FF);
+      end
+      // End the set that the discarded beats began
+      queue_tone(3, random_tone(random_nvar()), 1'b1);
+      wait_commits(sb.commits + 1);
+      cycles(2 * CHAN_II);
+      write(REG_STATUS, 32'h0000_00FF);
+      drain();
+      check_counters();
+    endtask
+
+    // Register writes in the background of reset_random, abandoned by a reset
+    bit background_stop;
+    bit background_busy;
+
+    task background_writes();
+      logic [31:0] rdata;
+      bit slverr;
+      bit done;
+      logic [11:0] addresses[7] = '{REG_MODULATION, REG_K, REG_GAIN_LOW, REG_GAIN_HIGH, REG_EDGE, REG_CLIP,
+                                    REG_STATUS};
+      background_busy = 1'b1;
+      while (!background_stop) begin
+        logic [11:0] addr = addresses[$urandom_range(6)];
+        logic [31:0] data = $urandom;
+        if (addr == REG_MODULATION) begin
+          modulation = mixed_modulation();
+          data = modulation_word(modulation);
+        end
+        if (addr == REG_K) data = $urandom_range(K_MAX, 1);
+        if (addr == REG_CLIP) data = $urandom_range(31, 1);
+        if (addr == REG_STATUS) data = 32'h0000_00FF;
+        repeat ($urandom_range(30)) @(negedge ctrl.clk);
+        if (!background_stop) apb.access(1'b1, addr, data, rdata, slverr, done);
+      end
+      background_busy = 1'b0;
+    endtask
+
+    // Resets at random points of random traffic: sets loading or waiting to commit, vectors in flight,
+    // the output stalled or backpressured, register writes in their setup or access phase. A set and a
+    // vector wait at the ports through each reset, so both are taken at the first edge after it.
+    task reset_random();
+      int unsigned iterations = 14;
+      bit apb_busy;
+      logic [31:0] rdata;
+      bit slverr;
+      bit done;
+      power_on();
+      for (int it = 0; it < iterations; it++) begin
+        int unsigned tones = $urandom_range(8, 2);
+        int first = $urandom_range(16);
+        int unsigned hold = $urandom_range(9, 6);
+        int unsigned delay = $urandom_range(400, 1);
+        configure($urandom_range(K_MAX, 1), mixed_modulation());
+        y_drv.valid_percent = $urandom_range(100, 40);
+        y_drv.gap_max = $urandom_range(6, 1);
+        chan_drv.valid_percent = $urandom_range(100, 40);
+        chan_drv.gap_max = $urandom_range(4, 1);
+        sink.ready_percent = $urandom_range(100, 20);
+        sink.stall_permille = 5;
+        sink.stall_max = 200;
+        sink.hold_low = ($urandom_range(3) == 0);
+        if (sb.commits == 0 || $urandom_range(1) == 1) begin
+          queue_set(first, tones);
+          wait_commits(sb.commits + 1);
+        end
+        queue_set(first, tones);
+        if ($urandom_range(1) == 1) queue_set(first + 1, tones);
+        queue_vectors($urandom_range(60, 5), first, tones + 1);
+        background_stop = 1'b0;
+        fork
+          background_writes();
+        join_none
+        cycles(delay);
+        if ($urandom_range(1) == 1) @(negedge ctrl.clk);
+        $display("reset %0d after %0d cycles: %0d outstanding, set pending %0d, %0d commits, hold %0d", it, delay,
+                 sb.outstanding(), sb.set_pending, sb.commits, hold);
+        background_stop = 1'b1;
+        #1;
+        ctrl.rst_n = 1'b0;
+        y_drv.flush();
+        chan_drv.flush();
+        while (background_busy) @(negedge ctrl.clk);
+        sink.always_ready();
+        y_drv.valid_percent = 100;
+        y_drv.gap_max = 1;
+        chan_drv.valid_percent = 100;
+        chan_drv.gap_max = 1;
+        // Traffic waiting at the ports through the reset
+        queue_vector(first);
+        queue_set(first, tones);
+        repeat (hold) @(negedge ctrl.clk);
+        ctrl.rst_n = 1'b1;
+        apb_busy = 1'b1;
+        fork
+          begin
+            apb.access(1'b0, REG_VEC_IN, '0, rdata, slverr, done);
+            apb_busy = 1'b0;
+          end
+        join_none
+        wait_out_of_reset();
+        @(negedge ctrl.clk);
+        sb.check(sb.vec_in == 1 && sb.chan_beats == 1,
+                 $sformatf("first edge after reset %0d: %0d vectors and %0d channel beats taken, expected 1 and 1", it,
+                           sb.vec_in, sb.chan_beats));
+        while (apb_busy) @(negedge ctrl.clk);
+        sb.check(done && sb.last_apb_cycle == sb.reset_exit_cycle + 1,
+                 $sformatf("APB read in the first cycle after reset %0d: done %0d at edge %0d, exit %0d", it, done,
+                           sb.last_apb_cycle, sb.reset_exit_cycle));
+        if (it % 4 == 3) begin
+          wait_commits(1);
+          queue_vectors(8, first, tones);
+          drain();
+          check_counters();
+        end
+      end
+      wait_commits(1);
+      queue_vectors(20, 0, 24);
+      drain();
+      check_counters();
+      sb.check(sb.resets == iterations + 1, $sformatf("%0d resets seen, expected %0d", sb.resets, iterations + 1));
+    endtask
+
+    // Each configuration register written at the edge of a vector acceptance, between values far
+    // enough apart that the vectors on either side of the edge differ
+    task config_at_acceptance();
+      power_on();
+      configure(k_full(), uniform_modulation(3));
+      queue_set(0, 8, 1'b1);
+      wait_commits(1);
+      sink.always_ready();
+      y_drv.valid_percent = 100;
+      queue_vectors(900, 0, 8);
+      cycles(20);
+      for (int i = 0; i < 4; i++) begin
+        write_at_acceptance(REG_GAIN_HIGH, (i % 2 == 0) ? 32'd0 : 32'd65535);
+        write_at_acceptance(REG_GAIN_LOW, (i % 2 == 0) ? 32'd65535 : 32'd0);
+        write_at_acceptance(REG_GAIN_HIGH, 32'd4915);
+        write_at_acceptance(REG_GAIN_LOW, 32'd3277);
+        write_at_acceptance(REG_EDGE, (i % 2 == 0) ? 32'd65535 : 32'd0);
+        write_at_acceptance(REG_EDGE, 32'd1872);
+        modulation = (i % 2 == 0) ? mixed_modulation() : uniform_modulation(3);
+        write_at_acceptance(REG_MODULATION, modulation_word(modulation));
+        write_at_acceptance(REG_K, (i % 2 == 0) ? 32'd1 : 32'(K_MAX));
+      end
+      write_at_acceptance(REG_K, 32'd1);
+      for (int i = 0; i < 4; i++) write_at_acceptance(REG_CLIP, (i % 2 == 0) ? 32'd1 : 32'd31);
+      write_at_acceptance(REG_K, 32'd2);
+      for (int i = 0; i < 2; i++) write_at_acceptance(REG_CLIP, (i % 2 == 0) ? 32'd3 : 32'd30);
+      drain();
+      check_counters();
+      $display("MEASURE writes_at_acceptance_edge=%0d", sb.write_accept_same_edge);
+    endtask
+
+    // A vector whose symbols sit on the outermost levels of each axis
+    function dh_tb_vec_t edge_vector(dh_tb_tone_t tone, output int level_i[N_ANT], output int level_q[N_ANT]);
+      dh_tb_vec_t y;
+      int s_re[N_ANT];
+      int s_im[N_ANT];
+      int unsigned deviation = int'(isqrt(longint'(tone.nvar) * 512));
+      for (int c = 0; c < N_ANT; c++) begin
+        int levels = 2 << modulation[c];
+        level_i[c] = ($urandom_range(1) == 1) ? levels - 1 : 0;
+        level_q[c] = ($urandom_range(1) == 1) ? levels - 1 : 0;
+        symbol(modulation[c], level_i[c], level_q[c], s_re[c], s_im[c]);
+      end
+      for (int r = 0; r < N_ANT; r++) begin
+        longint acc_re = 0;
+        longint acc_im = 0;
+        for (int c = 0; c < N_ANT; c++) begin
+          acc_re += longint'(tone.re[c][r]) * s_re[c] - longint'(tone.im[c][r]) * s_im[c];
+          acc_im += longint'(tone.re[c][r]) * s_im[c] + longint'(tone.im[c][r]) * s_re[c];
+        end
+        y.re[r] = clamp16(((acc_re + 2048) >>> 12) + 64'(gauss(deviation)));
+        y.im[r] = clamp16(((acc_im + 2048) >>> 12) + 64'(gauss(deviation)));
+      end
+      return y;
+    endfunction
+
+    // 256-QAM on every stream and mixed with 256-QAM, symbols on the outermost levels, over ordinary
+    // channels at high SNR, channels scaled up until y saturates, and one strong diagonal channel
+    task qam256_edges();
+      int unsigned tones = 8;
+      int unsigned vectors = 0;
+      power_on();
+      configure(k_full(), uniform_modulation(3));
+      for (int t = 0; t < tones; t++) begin
+        dh_tb_tone_t tone = random_tone(nvar_for_snr((t < 4) ? 3000 : 300));
+        if (t >= 4 && t < 7) begin
+          for (int c = 0; c < N_ANT; c++) begin
+            for (int r = 0; r < N_ANT; r++) begin
+              tone.re[c][r] = clamp16(longint'(tone.re[c][r]) * (t - 2));
+              tone.im[c][r] = clamp16(longint'(tone.im[c][r]) * (t - 2));
+            end
+          end
+        end
+        if (t == 7) begin
+          for (int c = 0; c < N_ANT; c++) begin
+            for (int r = 0; r < N_ANT; r++) begin
+              tone.re[c][r] = (c == r) ? 4096 + 1024 * c : 0;
+              tone.im[c][r] = 0;
+            end
+          end
+        end
+        queue_tone(t, tone, t == tones - 1);
+      end
+      wait_commits(1);
+      y_drv.valid_percent = 90;
+      sink.ready_percent = 80;
+      for (int pass = 0; pass < 4; pass++) begin
+        if (pass > 0) begin
+          modulation = mixed_modulation();
+          // 256-QAM on at least two streams
+          modulation[$urandom_range(N_ANT - 1)] = 3;
+          modulation[$urandom_range(N_ANT - 1)] = 3;
+          if (pass == 3) write(REG_K, k_small());
+          write(REG_MODULATION, modulation_word(modulation));
+        end
+        for (int v = 0; v < 48; v++) begin
+          int level_i[N_ANT];
+          int level_q[N_ANT];
+          logic [LLR_KEEP_W-1:0] bits;
+          logic [LLR_KEEP_W-1:0] mask;
+          int t = $urandom_range(tones - 1);
+          dh_tb_vec_t y = edge_vector(channel[t], level_i, level_q);
+          symbol_bits(modulation, level_i, level_q, bits, mask);
+          sb.sent_bits[tag] = bits;
+          sb.sent_mask[tag] = mask;
+          queue_y(t, y);
+          vectors++;
+        end
+        wait_y_backlog(0);
+      end
+      drain();
+      check_counters();
+      sb.check(sb.vec_out == vectors && sb.err_seen[0] == vectors,
+               $sformatf("%0d beats, %0d without error, expected %0d", sb.vec_out, sb.err_seen[0], vectors));
+    endtask
+
+    // Full address decode and bits outside the fields. Every byte address inside a mapped word other
+    // than its first is unmapped, and a write ignores the bits outside a register's fields (a field
+    // value that is illegal still refuses the write). Vectors after the writes show the values in use.
+    task register_decode();
+      logic [31:0] value;
+      logic [11:0] mapped[17] = '{REG_ID, REG_VERSION, REG_BUILD, REG_MODULATION, REG_K, REG_GAIN_LOW,
+                                  REG_GAIN_HIGH, REG_EDGE, REG_CLIP, REG_STATUS, REG_IRQ_ENABLE,
+                                  REG_BANK_STATE, REG_VEC_IN, REG_VEC_OUT, REG_VEC_ERR, REG_SETS,
+                                  REG_TONES_DROPPED};
+      power_on();
+      configure(k_full(), mixed_modulation());
+      queue_set(0, 4, 1'b1);
+      wait_commits(1);
+
+      // Unaligned addresses of mapped words: refused, read as zero, nothing changes
+      foreach (mapped[i]) begin
+        for (int offset = 1; offset < 4; offset++) begin
+          write(mapped[i] + 12'(offset), 32'h0000_0001 << offset);
+          read(mapped[i] + 12'(offset), value);
+        end
+      end
+      foreach (mapped[i]) read(mapped[i], value);
+      queue_vectors(8, 0, 4);
+      drain();
+      check_counters();
+
+      // Bits above the fields
+      write(REG_K, 32'hFFFF_FFE0 | 32'd3);
+      write(REG_CLIP, 32'hFFFF_FFE0 | 32'd7);
+      write(REG_GAIN_LOW, 32'hABCD_0000 | 32'd100);
+      write(REG_GAIN_HIGH, 32'h5A5A_0000 | 32'd200);
+      write(REG_EDGE, 32'hFFFF_0000 | 32'd900);
+      write(REG_IRQ_ENABLE, 32'hFFFF_FF00 | 32'h80);
+      write(REG_STATUS, 32'hFFFF_FF00);
+      foreach (mapped[i]) read(mapped[i], value);
+      queue_vectors(16, 0, 4);
+      drain();
+      check_counters();
+      // The field decides legality, whatever lies above it
+      write(REG_K, 32'hFFFF_FFE0);
+      write(REG_K, 32'h0000_0020);
+      write(REG_CLIP, 32'h0000_0020);
+      write(REG_K, 32'h0000_0040 | 32'(K_MAX));
+      write(REG_CLIP, 32'h8000_0000 | 32'd31);
+      foreach (mapped[i]) read(mapped[i], value);
+      queue_vectors(16, 0, 4);
+      drain();
+      check_counters();
     endtask
 
     // Every queued vector in and out
