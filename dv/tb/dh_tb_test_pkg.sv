@@ -47,6 +47,9 @@ package dh_tb_test_pkg;
         "config_at_acceptance": config_at_acceptance();
         "qam256_edges": qam256_edges();
         "register_decode": register_decode();
+        "tone_range": tone_range();
+        "commit_readers": commit_readers();
+        "chan_fields": chan_fields();
         default: $fatal(1, "unknown test '%s'", name);
       endcase
       finish();
@@ -1276,6 +1279,175 @@ package dh_tb_test_pkg;
       queue_vectors(16, 0, 4);
       drain();
       check_counters();
+    endtask
+
+    // Tones over the whole bank: both ends, every power-of-two boundary and random ones, so every row
+    // of the store is addressed. Tones t and t + 256 carry different channels, so an address that
+    // aliases shows as a record mismatch. A third set reuses the first bank with other tones, whose
+    // written bits it must have cleared.
+    task tone_range();
+      int first_tones[$];
+      int second_tones[$];
+      int third_tones[$];
+      power_on();
+      configure(k_full(), mixed_modulation());
+      chan_drv.valid_percent = 100;
+      y_drv.valid_percent = 90;
+      sink.ready_percent = 90;
+      for (int b = 1; b <= $clog2(N_TONES); b++) begin
+        first_tones.push_back((1 << b) - 1);
+        if ((1 << b) < N_TONES) first_tones.push_back(1 << b);
+      end
+      first_tones.push_back(0);
+      for (int k = 0; k < 8; k++) begin
+        int t = $urandom_range(N_TONES / 4 - 1);
+        for (int q = 0; q < 4; q++) first_tones.push_back(t + q * N_TONES / 4);
+      end
+      for (int k = 0; k < 12; k++) second_tones.push_back($urandom_range(N_TONES - 1));
+      for (int k = 0; k < 12; k++) third_tones.push_back($urandom_range(N_TONES - 1));
+      first_tones = first_tones.unique();
+      second_tones = second_tones.unique();
+      third_tones = third_tones.unique();
+
+      foreach (first_tones[i]) begin
+        queue_tone(first_tones[i], random_tone(random_nvar()), i == first_tones.size() - 1);
+      end
+      wait_commits(1);
+      for (int v = 0; v < 2 * first_tones.size(); v++) queue_vector(first_tones[v % first_tones.size()]);
+      for (int v = 0; v < 16; v++) queue_vector($urandom_range(N_TONES - 1));
+      wait_y_backlog(0);
+
+      // Second bank
+      foreach (second_tones[i]) begin
+        queue_tone(second_tones[i], random_tone(random_nvar()), i == second_tones.size() - 1);
+      end
+      wait_commits(2);
+      foreach (first_tones[i]) queue_vector(first_tones[i]);
+      foreach (second_tones[i]) queue_vector(second_tones[i]);
+      wait_y_backlog(0);
+
+      // First bank again: only the third set's tones are written there now
+      foreach (third_tones[i]) begin
+        queue_tone(third_tones[i], random_tone(random_nvar()), i == third_tones.size() - 1);
+      end
+      wait_commits(3);
+      foreach (first_tones[i]) queue_vector(first_tones[i]);
+      foreach (third_tones[i]) queue_vector(third_tones[i]);
+      drain();
+      check_counters();
+      $display("MEASURE tone_range first=%0d second=%0d third=%0d codes 0/3 %0d/%0d", first_tones.size(),
+               second_tones.size(), third_tones.size(), sb.err_seen[0], sb.err_seen[3]);
+      sb.check(sb.err_seen[1] == 0 && sb.err_seen[2] == 0, "a vector with code 1 or 2 where none was sent");
+    endtask
+
+    // Vectors accepted on each edge around a commit while the next set waits at s_chan. A vector
+    // taken before the commit reads the bank that the next set overwrites, so that set is held off
+    // until the vector has read the store, at most 8 cycles after the commit cycle.
+    task commit_readers();
+      int commit_latency;
+      int hold_max = 0;
+      int hits[int];
+      power_on();
+      configure(k_small(), mixed_modulation());
+      sink.always_ready();
+      y_drv.valid_percent = 100;
+      chan_drv.valid_percent = 100;
+      queue_set(0, 2, 1'b1);
+      wait_commits(1);
+      queue_set(0, 2);
+      wait_commits(2);
+      commit_latency = int'(sb.last_commit_cycle - sb.tlast_cycle);
+      for (int round = 0; round < 3; round++) begin
+        for (int d = -10; d <= 1; d++) begin
+          int unsigned commits_before = sb.commits;
+          int unsigned ended_before = sb.sets_ended;
+          int unsigned beats_before;
+          longint unsigned commit_edge;
+          longint unsigned next_beat;
+          int offset;
+          cycles(2 * CHAN_II);
+          queue_set(0, 2);
+          while (sb.sets_ended == ended_before) @(negedge ctrl.clk);
+          // The next set waits at the port from the TLAST on
+          queue_set(0, 1);
+          // A vector pushed after the falling edge that follows edge c is taken at edge c + 2
+          while (sb.cycle + 2 < sb.tlast_cycle + 64'(commit_latency + d)) @(negedge ctrl.clk);
+          #1;
+          queue_vector($urandom_range(1));
+          wait_commits(commits_before + 1);
+          commit_edge = sb.last_commit_cycle;
+          beats_before = sb.chan_beats;
+          while (sb.chan_beats == beats_before && sb.cycle < commit_edge + 200) @(negedge ctrl.clk);
+          next_beat = sb.cycle;
+          offset = int'(sb.last_accept_cycle) - int'(commit_edge);
+          hits[offset] = 1;
+          if (int'(next_beat - commit_edge) > hold_max) hold_max = int'(next_beat - commit_edge);
+          $display("MEASURE commit_readers vector_minus_commit=%0d next_set_first_beat_minus_commit=%0d", offset,
+                   next_beat - commit_edge);
+          sb.check(next_beat <= commit_edge + 9,
+                   $sformatf("the next set's first beat taken %0d edges after the commit edge, at most 9 allowed",
+                             next_beat - commit_edge));
+          wait_commits(commits_before + 2);
+          wait_y_backlog(0);
+        end
+      end
+      sb.check(hits.exists(0) && hits.exists(-1) && hits.exists(-8),
+               "vectors did not meet the commit edge and the edges just before it");
+      drain();
+      check_counters();
+      $display("MEASURE commit_readers hold_max=%0d", hold_max);
+    endtask
+
+    // Channel beat fields the other tests keep consistent: a noise variance that differs on the
+    // columns after column 0 (only column 0's counts), column indices at or above N_ANT, TLAST on a
+    // column-0 beat, and a tone written well and then dropped in the same set (the good one stays).
+    task chan_fields();
+      dh_tb_tone_t tone;
+      dh_tb_beat_t beat;
+      int unsigned dropped = 0;
+      power_on();
+      configure(k_full(), mixed_modulation());
+      chan_drv.valid_percent = 100;
+
+      // Noise variance on the later columns differs from column 0's
+      for (int t = 0; t < 6; t++) begin
+        tone = random_tone(random_nvar());
+        channel[t] = tone;
+        for (int c = 0; c < N_ANT; c++) begin
+          beat = chan_beat(tone, t, c, 1'b0);
+          if (c > 0) beat.user[30:15] = 16'($urandom);
+          chan_drv.push(beat);
+        end
+      end
+      // Tone 2 again, dropped at its third column: the first tone 2 stays
+      tone = random_tone(random_nvar());
+      chan_drv.push(chan_beat(tone, 2, 0, 1'b0));
+      chan_drv.push(chan_beat(tone, 2, 1, 1'b0));
+      chan_drv.push(chan_beat(tone, 2, (N_ANT > 2) ? 3 : 0, 1'b0));
+      dropped++;
+      // A column index at or above N_ANT in the middle of a tone, then alone
+      if (N_ANT < 8) begin
+        tone = random_tone(random_nvar());
+        chan_drv.push(chan_beat(tone, 6, 0, 1'b0));
+        chan_drv.push(chan_beat(tone, 6, N_ANT, 1'b0));
+        dropped++;
+        chan_drv.push(chan_beat(tone, 7, 7, 1'b0));
+      end
+      // Tone 8 good, then TLAST on a column-0 beat of tone 9
+      queue_tone(8, random_tone(random_nvar()), 1'b0);
+      chan_drv.push(chan_beat(random_tone(random_nvar()), 9, 0, 1'b1));
+      dropped++;
+      wait_commits(1);
+      for (int t = 0; t < 10; t++) begin
+        queue_vector(t);
+        queue_vector(t);
+      end
+      drain();
+      check_counters();
+      sb.check(dh_dpi_tones_dropped() == dropped, $sformatf("model dropped %0d tones, the test counts %0d",
+                                                            dh_dpi_tones_dropped(), dropped));
+      sb.check(sb.err_seen[0] == 14 && sb.err_seen[3] == 6,
+               $sformatf("codes 0/3 seen %0d/%0d, expected 14/6", sb.err_seen[0], sb.err_seen[3]));
     endtask
 
     // Every queued vector in and out
