@@ -50,6 +50,8 @@ package dh_tb_test_pkg;
         "tone_range": tone_range();
         "commit_readers": commit_readers();
         "chan_fields": chan_fields();
+        "throughput_chan_storm": throughput_chan_storm();
+        "datapath_extremes": datapath_extremes();
         default: $fatal(1, "unknown test '%s'", name);
       endcase
       finish();
@@ -1448,6 +1450,138 @@ package dh_tb_test_pkg;
                                                             dh_dpi_tones_dropped(), dropped));
       sb.check(sb.err_seen[0] == 14 && sb.err_seen[3] == 6,
                $sformatf("codes 0/3 seen %0d/%0d, expected 14/6", sb.err_seen[0], sb.err_seen[3]));
+    endtask
+
+    // One vector every VEC_II cycles whatever happens on s_chan: sets of one to four tones back to
+    // back, beats before column 0, dropped tones, sets that end on a dropped tone and sets with no tone
+    // at all, with the output always ready and latency within its target
+    task throughput_chan_storm();
+      int unsigned tones = 8;
+      int unsigned vectors = (N_ANT > 4) ? 240 : 600;
+      int unsigned sets_queued = 0;
+      int unsigned commits_before;
+      longint unsigned first;
+      longint unsigned last;
+      real per_vector;
+      power_on();
+      configure(k_full(), mixed_modulation());
+      sink.always_ready();
+      chan_drv.valid_percent = 100;
+      queue_set(0, tones);
+      wait_commits(1);
+      commits_before = sb.commits;
+      sb.measure_on = 1'b1;
+      sb.y_ready_strict = 1'b1;
+      y_drv.valid_percent = 100;
+      queue_vectors(vectors, 0, tones + 2);
+      while (y_drv.backlog() > 0 && sb.errors < 20) begin
+        if (chan_drv.backlog() == 0) begin
+          dh_tb_tone_t tone = random_tone(random_nvar());
+          int count = $urandom_range(4, 1);
+          int first_tone = $urandom_range(tones - 1);
+          for (int t = 0; t < count; t++) begin
+            int kind = $urandom_range(9);
+            bit last = t == count - 1;
+            int index = (first_tone + t) % tones;
+            case (kind)
+              0: chan_drv.push(chan_beat(tone, index, 1 + $urandom_range(N_ANT - 2), last));
+              1: begin
+                chan_drv.push(chan_beat(tone, index, 0, 1'b0));
+                chan_drv.push(chan_beat(tone, index, N_ANT - 1, last));
+              end
+              2: for (int c = 0; c < N_ANT; c++) chan_drv.push(chan_beat(tone, N_TONES + index, c, last && c == N_ANT - 1));
+              3: for (int c = 0; c < N_ANT - 1; c++) chan_drv.push(chan_beat(tone, index, c, last && c == N_ANT - 2));
+              default: begin
+                dh_tb_tone_t kept = channel[index];
+                kept.nvar = random_nvar();
+                queue_tone(index, kept, last);
+              end
+            endcase
+          end
+          sets_queued++;
+        end
+        @(posedge ctrl.clk);
+      end
+      drain();
+      sb.measure_on = 1'b0;
+      sb.y_ready_strict = 1'b0;
+      check_counters();
+      first = sb.measure_accepts[0];
+      last = sb.measure_accepts[sb.measure_accepts.size()-1];
+      per_vector = real'(last - first) / real'(sb.measure_accepts.size() - 1);
+      $display("MEASURE chan_storm sets=%0d commits=%0d cycles_per_vector=%0.3f interval_max=%0d latency_max=%0d",
+               sets_queued, sb.commits - commits_before, per_vector, sb.interval_max, sb.latency_max);
+      sb.check(sb.measure_accepts.size() == vectors, $sformatf("%0d acceptances measured, expected %0d",
+                                                               sb.measure_accepts.size(), vectors));
+      sb.check(sb.commits - commits_before >= 4, "fewer than four sets committed during the vectors");
+      sb.check(sb.interval_max <= VEC_II, $sformatf("an acceptance gap of %0d cycles, VEC_II is %0d",
+                                                     sb.interval_max, VEC_II));
+      sb.check(sb.latency_max <= LATENCY_TARGET, $sformatf("latency %0d cycles, target %0d", sb.latency_max,
+                                                            LATENCY_TARGET));
+    endtask
+
+    // Channels over the whole input range against the model: tones scaled down by up to 2^-12, single
+    // columns far weaker or stronger than the rest, noise variance from zero to full scale, and y from
+    // the channel, from noise alone and saturated, over every modulation mix and K
+    function dh_tb_tone_t extreme_tone();
+      dh_tb_tone_t tone = random_tone(0);
+      int shift = $urandom_range(12);
+      int column = $urandom_range(N_ANT - 1);
+      int column_shift = $urandom_range(8);
+      bit column_up = $urandom_range(1);
+      int nvar_kind = $urandom_range(5);
+      for (int c = 0; c < N_ANT; c++) begin
+        for (int r = 0; r < N_ANT; r++) begin
+          longint re = longint'(tone.re[c][r]) >>> shift;
+          longint im = longint'(tone.im[c][r]) >>> shift;
+          if (c == column && column_up) begin
+            re = re <<< column_shift;
+            im = im <<< column_shift;
+          end else if (c == column) begin
+            re = re >>> column_shift;
+            im = im >>> column_shift;
+          end
+          tone.re[c][r] = clamp16(re);
+          tone.im[c][r] = clamp16(im);
+        end
+      end
+      case (nvar_kind)
+        0: tone.nvar = 0;
+        1: tone.nvar = $urandom_range(3, 1);
+        2: tone.nvar = 65535;
+        3: tone.nvar = $urandom_range(65535);
+        default: tone.nvar = random_nvar() >> $urandom_range(2 * shift);
+      endcase
+      return tone;
+    endfunction
+
+    task datapath_extremes();
+      int unsigned tones = 32;
+      int unsigned vectors = 0;
+      power_on();
+      configure(k_full(), mixed_modulation());
+      y_drv.valid_percent = 90;
+      sink.ready_percent = 85;
+      for (int t = 0; t < tones; t++) queue_tone(t, extreme_tone(), t == tones - 1);
+      wait_commits(1);
+      for (int round = 0; round < 8; round++) begin
+        modulation = (round % 4 == 0) ? uniform_modulation(round / 4 * 3) : mixed_modulation();
+        write(REG_MODULATION, modulation_word(modulation));
+        write(REG_K, (round % 3 == 0) ? k_full() : $urandom_range(K_MAX, 1));
+        for (int v = 0; v < 40; v++) begin
+          int t = $urandom_range(tones - 1);
+          int kind = $urandom_range(7);
+          if (kind < 5) queue_vector(t);
+          else if (kind == 5) queue_y(t, random_vec(1 << $urandom_range(15)));
+          else queue_y(t, random_vec(32767));
+          vectors++;
+        end
+        wait_y_backlog(0);
+      end
+      drain();
+      check_counters();
+      sb.check(sb.vec_out == vectors && sb.err_seen[0] == vectors,
+               $sformatf("%0d beats, %0d without error, expected %0d", sb.vec_out, sb.err_seen[0], vectors));
     endtask
 
     // Every queued vector in and out
