@@ -55,6 +55,54 @@ TREADY or PREADY is high in reset.
        decisions against exhaustive ML (``far_estimate_strong`` repeats it at gain 2.0, a known failure)
    * - ``throughput_256qam``
      - ``throughput_qpsk`` with 256-QAM on every stream
+   * - ``credit_limit``
+     - the output blocked until exactly 32 vectors are outstanding, two sets loading at full rate and
+       committing behind them, then single output beats 0, 7, 8 and 9 cycles apart, after each of which the
+       buffer must refill to exactly 32
+   * - ``tone_range``
+     - tones over the whole bank (both ends, every power-of-two boundary, tones 256 apart), a second bank,
+       then the first bank again with other tones, whose old written bits must be gone; BANK_STATE while a
+       set loads
+   * - ``throughput_chan_storm``
+     - ``throughput_qpsk`` with sets of one to four tones back to back on s_chan, mixed with beats before
+       column 0, dropped tones, sets that end on a dropped tone and sets with no tone
+
+The testbench holds more tests than the list runs. They are selected by name like the others and were run
+by hand over many seeds (below), but stay out of ``dv/tb/tests.txt`` to keep CI within its time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``commit_after_drop``
+     - sets ending on a tone out of range, a skipped column, a tone index change, TLAST mid-tone or TLAST on a
+       discarded beat, and sets with no tone, while vectors stream through each commit
+   * - ``commit_readers``
+     - a vector taken on each edge from ten before a commit to one after it, while the next set waits at
+       s_chan; that set's first beat must come within 9 edges of the commit edge; BANK_STATE while a commit
+       is pending
+   * - ``status_races``
+     - writes of one to STATUS that complete 3 edges before to 8 edges after a VEC_NO_SET, SET_COMMIT or
+       CHAN_ALIGN event
+   * - ``reset_random``
+     - 14 resets at random points of random traffic (sets loading or waiting to commit, vectors in flight,
+       the output stalled, register writes in progress), each followed by a vector, a channel beat and an
+       APB read in the first cycle after it
+   * - ``config_at_acceptance``
+     - every configuration register, GAIN_HIGH included, written at the edge of a vector acceptance between
+       values far enough apart that the vectors on either side differ
+   * - ``qam256_edges``
+     - 256-QAM alone and mixed, symbols on the outermost levels, over channels scaled up to saturate y and a
+       strong diagonal channel
+   * - ``register_decode``
+     - every unaligned address of a mapped word, and bits outside the fields of each writable register
+   * - ``chan_fields``
+     - a noise variance on columns 1 to 3 that differs from column 0's, column indices of N_ANT and 7, two
+       column-0 beats in a row, TLAST on a column-0 beat, and a tone written and then dropped in one set
+   * - ``datapath_extremes``
+     - tones scaled down by up to 2^-12, one column up to 2^8 weaker or stronger than the rest, noise variance
+       from 0 to 65535, y from the channel, from noise alone and saturated, every modulation mix and K
 
 Units
 -----

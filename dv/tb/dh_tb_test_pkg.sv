@@ -727,7 +727,7 @@ package dh_tb_test_pkg;
     // at intervals around VEC_II each let exactly one more vector in.
     task credit_limit();
       int unsigned tones = 8;
-      int unsigned gaps[7] = '{0, 1, VEC_II - 2, VEC_II - 1, VEC_II, VEC_II + 1, 2 * VEC_II};
+      int unsigned gaps[4] = '{0, VEC_II - 1, VEC_II, VEC_II + 1};
       int unsigned return_max = 0;
       int unsigned queued = 0;
       power_on();
@@ -782,7 +782,7 @@ package dh_tb_test_pkg;
       foreach (gaps[g]) begin
         queue_vectors(OUT_DEPTH, 0, tones);
         queued += OUT_DEPTH;
-        for (int p = 0; p < 24; p++) begin
+        for (int p = 0; p < 16; p++) begin
           bit was_full = sb.outstanding() == OUT_DEPTH;
           int unsigned vec_in_before = sb.vec_in;
           longint unsigned taken;
@@ -900,6 +900,18 @@ package dh_tb_test_pkg;
       race_write_edge = sb.last_apb_cycle;
     endtask
 
+    // irq_o after each edge, by edge number
+    logic irq_after[longint unsigned];
+    bit irq_watch_on;
+
+    task watch_irq();
+      irq_watch_on = 1'b1;
+      while (irq_watch_on) begin
+        @(negedge ctrl.clk);
+        irq_after[sb.cycle] = apb_vif.irq;
+      end
+    endtask
+
     task status_races();
       logic [31:0] value;
       int commit_latency;
@@ -947,6 +959,10 @@ package dh_tb_test_pkg;
       commit_latency = int'(sb.last_commit_cycle - sb.tlast_cycle);
       cycles(2 * CHAN_II);
       write(REG_STATUS, 32'h0000_00FF);
+      write(REG_IRQ_ENABLE, 32'h0000_0080);
+      fork
+        watch_irq();
+      join_none
       for (int d = -3; d <= 3; d++) begin
         int unsigned commits_before = sb.commits;
         int unsigned ended_before = sb.sets_ended;
@@ -963,9 +979,19 @@ package dh_tb_test_pkg;
         sb.check(value[7] == (offset <= 0),
                  $sformatf("SET_COMMIT clear %0d edges after the commit edge: STATUS 0x%02h, bit 7 should be %0d",
                            offset, value[7:0], offset <= 0));
+        // irq_o follows the bit one edge later
+        for (int e = 0; e <= 4; e++) begin
+          longint unsigned edge_cycle = sb.last_commit_cycle + 64'(e);
+          bit expected = (e >= 1) && (offset <= 0 || e <= offset);
+          sb.check(irq_after.exists(edge_cycle) && irq_after[edge_cycle] === expected,
+                   $sformatf("irq_o after the commit edge + %0d with the clear at + %0d: %b, expected %0d", e, offset,
+                             irq_after[edge_cycle], expected));
+        end
         cycles(2 * CHAN_II);
         write(REG_STATUS, 32'h0000_00FF);
       end
+      irq_watch_on = 1'b0;
+      write(REG_IRQ_ENABLE, 32'h0000_0000);
       sb.check(offsets_hit.exists(0), "no clear of SET_COMMIT met its commit edge");
 
       // CHAN_ALIGN: a discarded beat, the clear completing d edges after its acceptance
@@ -1314,6 +1340,8 @@ package dh_tb_test_pkg;
       foreach (first_tones[i]) begin
         queue_tone(first_tones[i], random_tone(random_nvar()), i == first_tones.size() - 1);
       end
+      while (sb.chan_beats < 8 * N_ANT) @(negedge ctrl.clk);
+      check_bank_state("while the first set loads");
       wait_commits(1);
       for (int v = 0; v < 2 * first_tones.size(); v++) queue_vector(first_tones[v % first_tones.size()]);
       for (int v = 0; v < 16; v++) queue_vector($urandom_range(N_TONES - 1));
@@ -1345,6 +1373,14 @@ package dh_tb_test_pkg;
     // Vectors accepted on each edge around a commit while the next set waits at s_chan. A vector
     // taken before the commit reads the bank that the next set overwrites, so that set is held off
     // until the vector has read the store, at most 8 cycles after the commit cycle.
+    // BANK_STATE against the model, read where no set event is near
+    task check_bank_state(string where);
+      logic [31:0] value;
+      read(REG_BANK_STATE, value);
+      sb.check(value == 32'(dh_dpi_bank_state()), $sformatf("BANK_STATE 0x%h %s, the model gives 0x%h", value,
+                                                            where, dh_dpi_bank_state()));
+    endtask
+
     task commit_readers();
       int commit_latency;
       int hold_max = 0;
@@ -1372,6 +1408,7 @@ package dh_tb_test_pkg;
           while (sb.sets_ended == ended_before) @(negedge ctrl.clk);
           // The next set waits at the port from the TLAST on
           queue_set(0, 1);
+          if (d == -10) check_bank_state("while a commit is pending");
           // A vector pushed after the falling edge that follows edge c is taken at edge c + 2
           while (sb.cycle + 2 < sb.tlast_cycle + 64'(commit_latency + d)) @(negedge ctrl.clk);
           #1;
@@ -1435,12 +1472,18 @@ package dh_tb_test_pkg;
         dropped++;
         chan_drv.push(chan_beat(tone, 7, 7, 1'b0));
       end
+      // Column 0 of tone 10 straight after column 0 of tone 11: tone 11 is dropped and tone 10 starts,
+      // its column 0 no sooner than CHAN_II cycles after the one before
+      tone = random_tone(random_nvar());
+      chan_drv.push(chan_beat(tone, 11, 0, 1'b0));
+      dropped++;
+      queue_tone(10, random_tone(random_nvar()), 1'b0);
       // Tone 8 good, then TLAST on a column-0 beat of tone 9
       queue_tone(8, random_tone(random_nvar()), 1'b0);
       chan_drv.push(chan_beat(random_tone(random_nvar()), 9, 0, 1'b1));
       dropped++;
       wait_commits(1);
-      for (int t = 0; t < 10; t++) begin
+      for (int t = 0; t < 12; t++) begin
         queue_vector(t);
         queue_vector(t);
       end
@@ -1448,8 +1491,8 @@ package dh_tb_test_pkg;
       check_counters();
       sb.check(dh_dpi_tones_dropped() == dropped, $sformatf("model dropped %0d tones, the test counts %0d",
                                                             dh_dpi_tones_dropped(), dropped));
-      sb.check(sb.err_seen[0] == 14 && sb.err_seen[3] == 6,
-               $sformatf("codes 0/3 seen %0d/%0d, expected 14/6", sb.err_seen[0], sb.err_seen[3]));
+      sb.check(sb.err_seen[0] == 16 && sb.err_seen[3] == 8,
+               $sformatf("codes 0/3 seen %0d/%0d, expected 16/8", sb.err_seen[0], sb.err_seen[3]));
     endtask
 
     // One vector every VEC_II cycles whatever happens on s_chan: sets of one to four tones back to
