@@ -280,7 +280,8 @@ package dh_tb_test_pkg;
       queue_vector(0);
       queue_vector(9);
       wait_y_backlog(0);
-      cycles(200);
+      // Both vectors leave within this at the latency of any build (up to 320 cycles in 8x8)
+      cycles((LATENCY_TARGET > 160) ? 2 * LATENCY_TARGET : 200);
       sb.check(sb.outstanding() == 0, "vectors held while a set is loading");
       queue_tone(12, random_tone(random_nvar()), 1'b1);
       wait_commits(4);
