@@ -100,9 +100,22 @@ by hand over many seeds (below), but stay out of ``dv/tb/tests.txt`` to keep CI 
    * - ``chan_fields``
      - a noise variance on columns 1 to 3 that differs from column 0's, column indices of N_ANT and 7, two
        column-0 beats in a row, TLAST on a column-0 beat, and a tone written and then dropped in one set
+   * - ``apb_back_to_back``
+     - APB transfers with each setup phase straight after the previous access phase: legal and illegal
+       writes, read-only and unmapped addresses, reads and STATUS clears, while vectors stream
    * - ``datapath_extremes``
      - tones scaled down by up to 2^-12, one column up to 2^8 weaker or stronger than the rest, noise variance
        from 0 to 65535, y from the channel, from noise alone and saturated, every modulation mix and K
+
+The scoreboard applies each STATUS event at the port edge that causes it, and a write of one after the
+events of the same edge. Two cases fall outside what it can judge, so tests keep out of them and
+``status_races`` judges them against the specification on its own. First, a clear that completes at the
+edge of a commit must leave SET_COMMIT set (the specification's rule for an event and a clear that meet),
+where the scoreboard expects it clear. Second, the specification does not fix the edge at which an event
+sets its bit. The RTL sets a vector error's bit three edges after the vector's acceptance and CHAN_ALIGN
+one edge after the beat, where the scoreboard sets both at the port edge, so a clear that completes in
+between leaves the bit set in the RTL and clear in the scoreboard. ``status_races`` prints where each bit
+was left for every offset.
 
 Units
 -----

@@ -52,6 +52,7 @@ package dh_tb_test_pkg;
         "chan_fields": chan_fields();
         "throughput_chan_storm": throughput_chan_storm();
         "datapath_extremes": datapath_extremes();
+        "apb_back_to_back": apb_back_to_back();
         default: $fatal(1, "unknown test '%s'", name);
       endcase
       finish();
@@ -1626,6 +1627,52 @@ package dh_tb_test_pkg;
       check_counters();
       sb.check(sb.vec_out == vectors && sb.err_seen[0] == vectors,
                $sformatf("%0d beats, %0d without error, expected %0d", sb.vec_out, sb.err_seen[0], vectors));
+    endtask
+
+    // APB transfers back to back, each setup phase straight after the previous access phase as APB4
+    // allows: writes (legal, illegal, unmapped, read-only), reads and STATUS clears in random order.
+    // The scoreboard checks every response and applies every write to its own copy.
+    task apb_burst(int unsigned count);
+      logic [11:0] addresses[20] = '{REG_ID, REG_VERSION, REG_BUILD, REG_MODULATION, REG_K, REG_GAIN_LOW,
+                                     REG_GAIN_HIGH, REG_EDGE, REG_CLIP, REG_STATUS, REG_IRQ_ENABLE,
+                                     REG_BANK_STATE, REG_VEC_IN, REG_VEC_OUT, REG_VEC_ERR, REG_SETS,
+                                     REG_TONES_DROPPED, 12'h028, 12'h016, 12'hFFC};
+      @(negedge ctrl.clk);
+      for (int i = 0; i < count; i++) begin
+        logic [11:0] addr = addresses[$urandom_range(19)];
+        logic [31:0] data = $urandom;
+        if (addr == REG_MODULATION && $urandom_range(3) > 0) data = modulation_word(mixed_modulation());
+        if (addr == REG_K && $urandom_range(3) > 0) data = $urandom_range(K_MAX, 1);
+        if (addr == REG_CLIP && $urandom_range(3) > 0) data = $urandom_range(31, 1);
+        apb_vif.psel = 1'b1;
+        apb_vif.penable = 1'b0;
+        apb_vif.pwrite = 1'($urandom);
+        apb_vif.paddr = addr;
+        apb_vif.pwdata = data;
+        apb_vif.pstrb = 4'($urandom);
+        apb_vif.pprot = 3'($urandom);
+        @(negedge ctrl.clk);
+        apb_vif.penable = 1'b1;
+        @(negedge ctrl.clk);
+      end
+      apb.drive_idle();
+    endtask
+
+    task apb_back_to_back();
+      power_on();
+      configure(k_full(), mixed_modulation());
+      queue_set(0, 8, 1'b1);
+      wait_commits(1);
+      y_drv.valid_percent = 100;
+      sink.ready_percent = 70;
+      for (int round = 0; round < 6; round++) begin
+        queue_vectors(40, 0, 8);
+        apb_burst(60);
+        wait_y_backlog(0);
+      end
+      drain();
+      check_counters();
+      sb.check(sb.err_seen[0] == 240, $sformatf("%0d error-free beats, expected 240", sb.err_seen[0]));
     endtask
 
     // Every queued vector in and out
