@@ -110,8 +110,9 @@ by hand over many seeds (below), but stay out of ``dv/tb/tests.txt`` to keep CI 
 Besides the list's fixed seeds, we ran the top-level tests under other seeds in the team simulator, 304
 runs in all. ``default_k12_mixed``, ``qpsk_k4_backpressure``, ``registers`` and ``bank_swap_in_flight``
 ran under 25 seeds each in the default build, the other listed random tests under 3 to 6, every test above
-under 4 to 7 seeds, and ``datapath_extremes`` under 32. The listed tests and the new ones also ran once
-each in the 2x2 and 8x8 builds, some of them in the K_MAX 4 and 16, cap 9 and 64-tone builds. No run
+under 4 to 7 seeds, and ``datapath_extremes`` under 32. Ten of the listed tests and ten of the new ones
+also ran once in the 8x8 build, as many in 2x2, and a few in the K_MAX 4 and 16, cap 9 and 64-tone
+builds. No run
 found a fault in the RTL. Two runs failed in the testbench. ``errors_vector`` in the 8x8 build waited
 200 cycles for two vectors whose latency there is 265, and now waits twice the build's latency target
 where that exceeds 160. ``bank_swap_in_flight`` under seed 39626 met no commit cycle with a vector in
