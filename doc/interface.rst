@@ -378,7 +378,10 @@ unaligned address is unmapped. A write to an unmapped or read-only address, and 
 Unused bits read as zero. Counters are 32 bits and wrap.
 
 STATUS bits are set by events and cleared by writing one. When an event and a write of one to the same bit
-meet in one cycle, the bit stays set.
+meet in one cycle, the bit stays set. An event sets its bit at the edge that registers it: SET_COMMIT at the
+edge that ends the ``chan_commit_o`` cycle, a channel bit at the edge after the beat that causes it, and a
+vector error's bit three edges after the vector's acceptance. A write of one that completes between the
+cause and that edge clears only what was set before, and the event then sets the bit.
 
 .. list-table::
    :header-rows: 1

@@ -255,3 +255,10 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
   their data and that rule left them undecided.
 - Gate level: the reset check tries one idle input pattern only, and the LLR data, TKEEP, TUSER and TLAST
   outputs stay unknown after reset until the first beat, while `m_llr_tvalid_o` is 0.
+- Testbench: the scoreboard sets a STATUS bit at the port edge of its cause, where the RTL sets it one to
+  three edges later as `doc/interface.rst` states, and it takes a write of one that completes at a commit
+  edge as clearing SET_COMMIT, where the bit stays set. The tests keep clears out of those windows, and
+  `status_races` judges them on its own against the interface specification.
+- Testbench: `bank_swap_in_flight` under seed 39626 meets no commit cycle with a vector in its first 48
+  sets and fails its own reach check, because the acceptance phase drifts slowly under its random gaps.
+  It passes under its listed seed, and `commit_readers` places a vector on every edge around a commit.
