@@ -67,8 +67,7 @@ TREADY or PREADY is high in reset.
      - ``throughput_qpsk`` with sets of one to four tones back to back on s_chan, mixed with beats before
        column 0, dropped tones, sets that end on a dropped tone and sets with no tone
 
-The testbench holds more tests than the list runs. They are selected by name like the others and were run
-by hand over many seeds (below), but stay out of ``dv/tb/tests.txt`` to keep CI within its time.
+The list goes on with these tests, which were also run by hand over many seeds (below).
 
 .. list-table::
    :header-rows: 1
@@ -124,10 +123,10 @@ The scoreboard applies each STATUS event at the port edge that causes it, and a 
 events of the same edge. Two cases fall outside what it can judge, so tests keep out of them and
 ``status_races`` judges them against the specification on its own. First, a clear that completes at the
 edge of a commit must leave SET_COMMIT set (the specification's rule for an event and a clear that meet),
-where the scoreboard expects it clear. Second, the specification does not fix the edge at which an event
-sets its bit. The RTL sets a vector error's bit three edges after the vector's acceptance and CHAN_ALIGN
-one edge after the beat, where the scoreboard sets both at the port edge, so a clear that completes in
-between leaves the bit set in the RTL and clear in the scoreboard. ``status_races`` prints where each bit
+where the scoreboard expects it clear. Second, the interface specification sets a vector error's bit three
+edges after the vector's acceptance and a channel bit one edge after the beat, where the scoreboard sets
+both at the port edge, so a clear that completes in between leaves the bit set in the RTL and clear in the
+scoreboard. ``status_races`` prints where each bit
 was left for every offset.
 
 Units
