@@ -43,3 +43,6 @@ export POST_CTS_TCL = $(DH_ROOT)/syn/repair_hold.tcl
 # Hold margin in picoseconds: routing and the repairs after the clock tree take back some of the padding
 # at the fast corner, most at flop outputs (15 ps left up to 8 ps of hold misses there)
 export HOLD_SLACK_MARGIN = 40
+# Setup margin in picoseconds for every timing repair: hold padding otherwise stops at 0 ps of setup
+# slack, and detailed routing then takes 1 to 4 ps more
+export SETUP_SLACK_MARGIN = 10
