@@ -84,7 +84,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | Mutants killed | 30 rows, at most 2 waived | 30 of 30 live rows killed, none waived, every row in the simulator after a passing control run of its test | `make mutants` (in `make ci`) |
 | Line and branch coverage of rtl/ | 90% each | 99.2% of lines (2,430 of 2,449) and 96.7% of branches (520 of 538) over the whole design from 110 runs, 13 of them top-level; the top level alone reaches 99.2% and 96.4%; per-unit table in the CI log | `make coverage` (in `make ci`) |
 | Test plan's cover points | every bin hit | 82 of 82 bins hit, every one at the top level; the RTL's 10 cover properties hit | `make coverage` (in `make ci`) |
-| Layout, unit by unit at full size, 600 MHz at WC and BC | every net routed, no DRC, no negative setup or hold slack | 8 of 10 units pass. All ten: every net routed, 0 router DRC violations, hold met at both corners, setup met at BC. Setup at WC missed by 3.7 ps in rotation and 1.9 ps in the small units; 1,166,580 cells and 258,024 um^2 in all (table below) | `make pnr` |
+| Layout, unit by unit at full size, 600 MHz at WC and BC | every net routed, no DRC, no negative setup or hold slack | 10 of 10 units pass. All ten: every net routed, 0 router DRC violations, worst setup slack 4.7 ps at WC (tree layer 0) and 103.0 ps at BC, worst hold slack 55.7 ps at WC and 12.6 ps at BC (channel store); 1,160,325 cells and 257,659 um^2 in all (table below) | `make pnr` |
 | Routed units equal to their RTL | proved (exit 0) | 10 of 10 proved (exit 0), with the glue, in two runs of 1,239 s in all: the four tree layers (58,282 to 226,694 cells, up to 260 s and 4.1 GB each), soft output, rotation, the channel store with its 40 macros at their pins, the output buffer and the small units; the channel preprocessor (193,064 cells) in 268 s at a peak of 4.8 GB, with the x at its ten reads past an array's end taken as don't care (below) | `make equiv` |
 | Synthesized top equal to the RTL | proved (exit 0) | not proved: the check of the whole 868,349-cell netlist ended undecided (exit 2) after 42 minutes, short of memory at a 6 GB budget, and again after 2,991 s at a 12 GB budget (peak 9.4 GB, the same job run by hand); the top's glue between the units, with every unit a black box, is proved (3,677 cells, exit 0) | `make equiv` |
 | Synthesized top from X: control outputs known after reset | all seven known | all seven known for 64 cycles after release (s_y_tready_o, s_chan_tready_o and pready_o 1, the others 0) | `make gatesim` |
@@ -142,22 +142,34 @@ pins. Port delays count from the clock's arrival at a flop of the unit, at each 
 tree the reset is not timed, since it is unbuffered until then. The clock has 50 ps of uncertainty for
 setup and 20 ps for hold, because hold compares launch and capture on the same edge, where jitter cancels.
 
+The timing repairs keep a margin beyond zero slack, 40 ps for hold and 10 ps for setup
+(`HOLD_SLACK_MARGIN` and `SETUP_SLACK_MARGIN` in `syn/config.mk`), and the second hold pass after the clock
+tree (`syn/repair_hold.tcl`) keeps the same setup margin. Without the setup margin, hold padding at flop
+outputs went on until their setup slack was about 0 ps, and detailed routing then took 1 to 4 ps more. In
+that layout rotation missed setup at WC by 3.7 ps and the small units by 1.9 ps, and three tree layers kept
+only 0.3 to 1.3 ps. Routing still takes much of the margin. Tree layer 0 has 11.9 ps at WC after the clock
+tree, 4.9 ps after global routing and 4.7 ps routed. The price is less hold padding. The worst BC hold
+slack fell from 33.6 to 12.6 ps in the channel store and from 28.4 to 15.6 ps in the channel
+preprocessor, and stays positive in every unit.
+
 | Unit | Cells | Area (um^2) | Setup WNS WC / BC (ps) | Hold worst WC / BC (ps) | DRC | Unrouted | Result |
 |---|---|---|---|---|---|---|---|
-| Output buffer | 10,364 | 1,911 | 17.9 / 114.4 | 70.0 / 34.8 | 0 | 0 | PASS |
-| Small units (reset, registers, both ingresses) | 6,861 | 809 | -1.9 / 104.4 | 66.6 / 23.8 | 0 | 0 | FAIL |
-| Channel store | 55,515 | 116,322 | 11.9 / 111.1 | 51.8 / 33.6 | 0 | 0 | PASS |
-| Rotation and pre-estimate | 67,350 | 8,500 | -3.7 / 103.3 | 84.9 / 24.1 | 0 | 0 | FAIL |
-| Soft output | 93,847 | 12,319 | 3.0 / 106.9 | 73.7 / 24.7 | 0 | 0 | PASS |
-| Tree layer 3 (root) | 60,433 | 7,864 | 0.9 / 105.5 | 89.2 / 21.2 | 0 | 0 | PASS |
-| Channel preprocessor | 198,682 | 25,749 | 14.6 / 114.6 | 83.3 / 28.4 | 0 | 0 | PASS |
-| Tree layer 2 | 218,937 | 27,460 | 0.3 / 105.7 | 88.5 / 28.2 | 0 | 0 | PASS |
-| Tree layer 1 | 233,221 | 28,943 | 0.3 / 99.2 | 76.2 / 27.5 | 0 | 0 | PASS |
-| Tree layer 0 | 221,370 | 28,147 | 1.3 / 106.2 | 66.7 / 25.9 | 0 | 0 | PASS |
-| All ten | 1,166,580 | 258,024 | | | 0 | 0 | 8 of 10 pass |
-Cells count standard cells and macros without fill. Every unit was laid out on the RTL and constraints of this
-release (`make pnr`, `syn/check_layout.py`), each in 5 to 30 minutes on the shared 8-core machine. Area is the
-units' cell and macro area; the channel store's cells include the hold buffers at its macros' data pins.
+| Output buffer | 10,372 | 1,911 | 14.3 / 112.8 | 70.0 / 35.0 | 0 | 0 | PASS |
+| Small units (reset, registers, both ingresses) | 6,212 | 766 | 9.3 / 109.0 | 67.3 / 28.7 | 0 | 0 | PASS |
+| Channel store | 51,894 | 116,149 | 6.9 / 103.0 | 55.7 / 12.6 | 0 | 0 | PASS |
+| Rotation and pre-estimate | 66,787 | 8,463 | 10.3 / 108.8 | 77.3 / 21.4 | 0 | 0 | PASS |
+| Soft output | 93,681 | 12,305 | 15.6 / 114.0 | 73.6 / 19.9 | 0 | 0 | PASS |
+| Tree layer 3 (root) | 60,319 | 7,857 | 18.8 / 113.8 | 85.2 / 19.3 | 0 | 0 | PASS |
+| Channel preprocessor | 198,604 | 25,738 | 37.5 / 127.8 | 77.9 / 15.6 | 0 | 0 | PASS |
+| Tree layer 2 | 218,616 | 27,430 | 11.8 / 110.9 | 88.2 / 22.5 | 0 | 0 | PASS |
+| Tree layer 1 | 233,135 | 28,935 | 9.7 / 106.0 | 80.9 / 27.7 | 0 | 0 | PASS |
+| Tree layer 0 | 220,705 | 28,105 | 4.7 / 113.4 | 64.6 / 21.1 | 0 | 0 | PASS |
+| All ten | 1,160,325 | 257,659 | | | 0 | 0 | 10 of 10 pass |
+Cells count standard cells and macros without fill. Every unit was laid out on the RTL, constraints and
+`syn/config.mk` of this release (`make pnr`, judged by `syn/check_layout.py`), two units at a time with two
+cores each on the shared 8-core machine. A unit took 5 minutes (output buffer) to 51 minutes (tree layer 1)
+including its synthesis. Area is the units' cell and macro area. The channel store's cells include the hold
+buffers at its macros' data pins.
 
 ## Known issues
 
@@ -222,16 +234,14 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
 - The latency grew from 131 to 141 cycles: two cycles per tree layer for the child generator, one each in
   rotation and soft output. The root layer now takes 22 cycles against the 20 of the original budget, and
   the sum stays within 160.
-- Layout (`make pnr`): rotation misses setup at the slow corner by 3.7 ps (total -97.6 ps) and the group of
-  small units by 1.9 ps (total -13.6 ps); the other eight units pass at both corners. Rotation's first
-  run, with 50 ps of hold uncertainty, missed setup by 3.2 ps and BC hold by 6.1 ps; its second, with
-  20 ps, meets hold and misses setup by 3.7 ps. The small units missed setup by 129 ps on the credit to
-  allocation path under the first port budgets, then BC hold by 5.6 ps once the credit and allocation got
-  their own budgets, and now setup by 1.9 ps. The channel store missed setup by 23.4 ps in its first run and
-  passes in its second. Both remaining misses are at wide output buses driven straight from flops
-  (rotation's `layer_param_o`, the vector ingress's `vec_y_o` and `ctx_o`), which must settle within the
-  15% share of the period that the SDC gives a flop output. The clock and the shares were left as they are;
-  register copies closer to those ports were not tried.
+- Layout (`make pnr`): every unit passes, and the 10 ps setup margin of the repairs is what keeps the slow
+  corner met. Routing took 7.2 ps of it in tree layer 0, which ends at 4.7 ps. Without it, rotation missed setup by 3.7 ps and
+  the small units by 1.9 ps, at wide output buses driven straight from flops (rotation's `layer_param_o`,
+  the vector ingress's `vec_y_o` and `ctx_o`) that must settle within the 15% share of the period that the
+  SDC gives a flop output. Register copies closer to those ports were not tried.
+- The routed netlists in the layout table come from the layouts with the setup margin, while the
+  equivalence figures (`make equiv`) were measured on the earlier layouts without it. The new netlists were
+  not checked again.
 - Layout of the root tree layer leaves its list inputs free, although the top drives a constant root list,
   so that unit carries logic the top's synthesis removes.
 - The channel store's synthesis self-check simulated 2 of its 2,058 words rather than proving them; the
