@@ -914,6 +914,10 @@ package dh_tb_test_pkg;
       end
     endtask
 
+    // Edges from a vector's acceptance, and from a channel beat, to the edge at which its STATUS bit is set
+    localparam int VEC_STATUS_EDGES = 3;
+    localparam int CHAN_STATUS_EDGES = 1;
+
     task status_races();
       logic [31:0] value;
       int commit_latency;
@@ -947,11 +951,10 @@ package dh_tb_test_pkg;
         drain();
         read(REG_STATUS, value);
         $display("MEASURE status_race event=vec_no_set write_minus_accept=%0d status=0x%02h", offset, value[7:0]);
-        // A clear before or at the acceptance edge cannot remove the bit
-        if (offset <= 0) begin
-          sb.check(value[0] == 1'b1, $sformatf("VEC_NO_SET clear %0d edges after the acceptance removed the bit",
-                                                offset));
-        end
+        // The event sets the bit three edges after the acceptance, and a clear at that edge loses to it
+        sb.check(value[0] == (offset <= VEC_STATUS_EDGES),
+                 $sformatf("VEC_NO_SET clear %0d edges after the acceptance: STATUS 0x%02h, bit 0 should be %0d",
+                           offset, value[7:0], offset <= VEC_STATUS_EDGES));
         write(REG_STATUS, 32'h0000_00FF);
       end
 
@@ -1019,9 +1022,9 @@ package dh_tb_test_pkg;
         cycles(16);
         read(REG_STATUS, value);
         $display("MEASURE status_race event=chan_align write_minus_accept=%0d status=0x%02h", offset, value[7:0]);
-        if (offset <= 0) begin
-          sb.check(value[3] == 1'b1, $sformatf("CHAN_ALIGN clear %0d edges after the beat removed the bit", offset));
-        end
+        sb.check(value[3] == (offset <= CHAN_STATUS_EDGES),
+                 $sformatf("CHAN_ALIGN clear %0d edges after the beat: STATUS 0x%02h, bit 3 should be %0d",
+                           offset, value[7:0], offset <= CHAN_STATUS_EDGES));
         write(REG_STATUS, 32'h0000_00FF);
       end
       // End the set that the discarded beats began
