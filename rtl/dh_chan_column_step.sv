@@ -181,6 +181,7 @@ module dh_chan_column_step
   localparam int unsigned B_ITEMS = (N_LANE_B > 0) ? N_LANE_B : 1;
   localparam int unsigned ENTRY_W = $clog2(N_ANT * N_ANT);
   localparam int unsigned R_INDEX_W = (R_SLOTS > 1) ? $clog2(R_SLOTS) : 1;
+  localparam int unsigned R_TABLE = 1 << R_INDEX_W;
   localparam int unsigned ROW_INDEX_W = $clog2(N_ANT);
 
   typedef logic [A_ITEMS-1:0][ENTRY_W-1:0] entry_table_t;
@@ -425,13 +426,14 @@ module dh_chan_column_step
   end
 
   if (N_TRAIL > 0) begin : g_update
-    // Scaled values kept for the update lanes, with a bypass in the cycle they appear
+    // Scaled values kept for the update lanes, with a bypass in the cycle they appear. The slot
+    // index can name a slot past N_TRAIL, which reads as zero.
     logic signed [RO_W-1:0] r_re_q[R_SLOTS];
     logic signed [RO_W-1:0] r_im_q[R_SLOTS];
     logic signed [ Q_W-1:0] q_re_q[  N_ANT];
     logic signed [ Q_W-1:0] q_im_q[  N_ANT];
-    logic signed [RO_W-1:0] r_re  [R_SLOTS];
-    logic signed [RO_W-1:0] r_im  [R_SLOTS];
+    logic signed [RO_W-1:0] r_re  [R_TABLE];
+    logic signed [RO_W-1:0] r_im  [R_TABLE];
     logic signed [ Q_W-1:0] q_re  [  N_ANT];
     logic signed [ Q_W-1:0] q_im  [  N_ANT];
 
@@ -451,6 +453,10 @@ module dh_chan_column_step
     end
 
     always_comb begin
+      for (int unsigned c = 0; c < R_TABLE; c++) begin
+        r_re[c] = '0;
+        r_im[c] = '0;
+      end
       for (int unsigned c = 0; c < N_TRAIL; c++) begin
         r_re[c] = tok(OFF_OUT + c) ? r_value_re : r_re_q[c];
         r_im[c] = tok(OFF_OUT + c) ? r_value_im : r_im_q[c];
@@ -464,7 +470,6 @@ module dh_chan_column_step
     // Lane A: S[j][l] - conj(r[j]) r[l], next pivot first
     item_t a_item;
     item_t b_item;
-    logic [ENTRY_W-1:0] a_entry;
     logic [ENTRY_W-1:0] b_entry;
     logic [R_INDEX_W-1:0] b_slot;
     logic [ROW_INDEX_W-1:0] b_row;
@@ -477,10 +482,19 @@ module dh_chan_column_step
     logic signed [RO_W-1:0] a_v_im;
     logic signed [S_W-1:0] a_result_re;
     logic signed [S_W-1:0] a_result_im;
+    logic [A_ITEMS-1:0][S_W-1:0] a_s_re;
+    logic [A_ITEMS-1:0][S_W-1:0] a_s_im;
+
+    // S entry of every item, so that the lane selects by item index, which stays below N_LANE_A
+    always_comb begin
+      a_item = item_at(OFF_OUT, N_LANE_A);
+      for (int i = 0; i < int'(A_ITEMS); i++) begin
+        a_s_re[i] = s_re_q[bank_index(a_item.odd)][A_ENTRY[i]];
+        a_s_im[i] = s_im_q[bank_index(a_item.odd)][A_ENTRY[i]];
+      end
+    end
 
     always_comb begin
-      a_item   = item_at(OFF_OUT, N_LANE_A);
-      a_entry  = A_ENTRY[a_item.index];
       a_acc_re = '0;
       a_acc_im = '0;
       a_u_re   = '0;
@@ -488,8 +502,8 @@ module dh_chan_column_step
       a_v_re   = '0;
       a_v_im   = '0;
       if (a_item.valid) begin
-        a_acc_re = s_re_q[bank_index(a_item.odd)][a_entry];
-        a_acc_im = s_im_q[bank_index(a_item.odd)][a_entry];
+        a_acc_re = a_s_re[a_item.index];
+        a_acc_im = a_s_im[a_item.index];
         a_u_re   = r_re[A_U_SLOT[a_item.index]];
         a_u_im   = r_im[A_U_SLOT[a_item.index]];
         a_v_re   = r_re[A_V_SLOT[a_item.index]];
@@ -654,6 +668,13 @@ module dh_chan_column_step
 
     // The next pivot is real
     `DH_ASSERT(PivotReal, tok_valid_i[BASE+PERIOD] |-> (a_result_im == '0))
+
+    // Lane operands come from stored items and filled slots only
+    `DH_ASSERT(LaneAItemStored, a_item.valid |-> (int'(a_item.index) < int'(N_LANE_A)))
+    `DH_ASSERT(LaneASlotFilled,
+               a_item.valid |-> ((int'(A_U_SLOT[a_item.index]) < int'(N_TRAIL)) &&
+                                                  (int'(A_V_SLOT[a_item.index]) < int'(N_TRAIL))))
+    `DH_ASSERT(LaneBSlotFilled, b_item.valid |-> (int'(b_slot) < int'(N_TRAIL)))
   end else begin : g_last
     assign d_o           = '0;
     assign next_s_en_o   = '0;

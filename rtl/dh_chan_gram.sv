@@ -55,6 +55,8 @@ module dh_chan_gram
   localparam int unsigned N_DIAG_GROUP = N_ANT / N_LANE;
   localparam int unsigned N_GROUP = N_DIAG_GROUP + (N_PAIR + PAIRS_PER_GROUP - 1) / PAIRS_PER_GROUP;
   localparam int unsigned GROUP_W = $clog2(N_GROUP + 1);
+  localparam int unsigned TABLE_W = $clog2(N_GROUP);
+  localparam int unsigned N_TABLE = 1 << TABLE_W;
   localparam int unsigned LAST_DIAG = (N_DIAG_GROUP - 1) * N_LANE;
   localparam int unsigned PROD_W = 2 * IQ_W;
   localparam int unsigned G_W = 33 + $clog2(N_ANT);
@@ -142,8 +144,8 @@ module dh_chan_gram
   end
 
   // Columns and kind of every lane in every group
-  typedef logic [N_GROUP-1:0][N_LANE-1:0][ANT_W-1:0] column_table_t;
-  typedef logic [N_GROUP-1:0][N_LANE-1:0] flag_table_t;
+  typedef logic [N_TABLE-1:0][N_LANE-1:0][ANT_W-1:0] column_table_t;
+  typedef logic [N_TABLE-1:0][N_LANE-1:0] flag_table_t;
 
   function automatic column_table_t column_table(input logic second);
     column_table_t table_value;
@@ -185,9 +187,14 @@ module dh_chan_gram
 
   // Group counter, at group g in the cycle of token 1 + g
   logic [GROUP_W-1:0] group_q;
+  logic [TABLE_W-1:0] group_index;
   logic               group_active;
 
   assign group_active = |tok_valid_i[N_GROUP:1];
+
+  // The tables hold 2^TABLE_W groups and are read through the counter's low bits, because the
+  // counter rests at N_GROUP between tones, when the lanes are off.
+  assign group_index  = group_q[TABLE_W-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -212,10 +219,10 @@ module dh_chan_gram
       dh_iq_t [N_ANT-1:0] column_b;
       logic               lane_on;
       logic               imaginary;
-      column_a  = h_q[COLUMN_A[group_q][lane]];
-      column_b  = h_q[COLUMN_B[group_q][lane]];
-      lane_on   = group_active && !IDLE_LANE[group_q][lane];
-      imaginary = IMAGINARY[group_q][lane];
+      column_a  = h_q[COLUMN_A[group_index][lane]];
+      column_b  = h_q[COLUMN_B[group_index][lane]];
+      lane_on   = group_active && !IDLE_LANE[group_index][lane];
+      imaginary = IMAGINARY[group_index][lane];
       for (int unsigned r = 0; r < N_ANT; r++) begin
         mul_a[lane][2*r]       = lane_on ? column_a[r].re : '0;
         mul_a[lane][2*r+1]     = lane_on ? column_a[r].im : '0;
@@ -559,5 +566,6 @@ module dh_chan_gram
   endfunction
 
   `DH_ASSERT(PermIsPermutation, tok_valid_i[PIVOT_OFF] |-> (perm_cover(perm_q) == '1))
+  `DH_ASSERT(GroupInTable, group_active |-> (group_q < GROUP_W'(N_GROUP)))
 
 endmodule
