@@ -293,7 +293,7 @@ module dh_chan_column_step
   ) u_isqrt (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .start_i   (tok(0)),
+      .start_i   (tok_valid_i[BASE]),
       .radicand_i(radicand),
       .aux_i     (floored),
       .root_o    (root),
@@ -313,7 +313,7 @@ module dh_chan_column_step
   ) u_recip (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .start_i   (tok(OFF_DIV)),
+      .start_i   (tok_valid_i[BASE+OFF_DIV]),
       .dividend_i(DIVIDEND_W'(1) << 28),
       .divisor_i (root),
       .divisor3_i(root3),
