@@ -85,10 +85,10 @@ EQCHECK_MEMORY_GB ?= 16
 # drives the clears, has no partner of its own polarity in the RTL and the checker's rule against pulses
 # on clocks and clears leaves the proof undecided; these checks run without that rule
 EQCHECK_CONTROL_RULE_OFF ?= glue top routed/small_units
-# The channel preprocessor reads past the end of some arrays (its gram and column steps), where the
-# reference holds an x and the netlist whatever synthesis chose; with that x free no relation between
-# the registers is found, so these checks let it take the netlist's value
-EQCHECK_X_DONT_CARE ?= routed/chan_preproc top
+# The RAM wrapper of a one-row tile selects its row through a one-bit index that can pass the end, where
+# the reference holds an x and the netlist whatever synthesis chose; the whole top's check lets that x
+# take the netlist's value
+EQCHECK_X_DONT_CARE ?= top
 define EQUIV_RECIPE
 	@for lib in $(SLOW_LIBS); do test -f $$lib || { echo "ERROR: missing $$lib"; exit 1; }; done
 	@mkdir -p $(EQCHECK_DIR)
