@@ -78,24 +78,27 @@ Every figure names the make target that measured it. Targets are the requirement
 | R^H R against H^H H + sigma^2 I, of its largest element | 2^-10 (9.8e-4) | at most 4.8e-4 (2^-11.0) in 4x4 and 8x8, over channels whose largest component runs from 3 LSBs to full scale, with zero columns, equal and rank-one columns, zero noise and the zero channel | `make test` (`chan_preproc`, `preproc_scale` and the corner tests) |
 | RTL SER against the floating-point model at its SER 1e-2 point (QPSK, 16-, 64-, 256-QAM) | within 10% | +0.64%, -0.26%, +0.00%, +0.38%, every paired 95% interval within -3.5% and +5.8%; 19 sets of 2,048 vectors per modulation, seed 20261220, no mismatch against the C model | `make accuracy-ser` |
 | 16-QAM SNR gap to exhaustive ML at SER 1e-2 | at most 0.5 dB | missed: 0.55 dB (95% interval 0.47 to 0.65 dB) on the bit-exact C model over 114 sets of 2,048 vectors, seed 20261222; the floating-point model also has 0.55 dB; the RTL, run on 6 of the sets only, equals the C model error for error | `make accuracy-ml-cmodel` |
-| Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed by 52 ps by the layout estimate, worst slack -169 ps by ideal clocks (was -216 ps and -283 ps); 868,349 cells, 137,974 flops, 234,160 um^2 with 54 SRAM macros | `make synth` |
+| Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed by 49 ps by the layout estimate, worst slack -576 ps by ideal clocks and fan-out wires, at a 124-pin net of the sorter's output that synthesis leaves unbuffered for the layout (a run before the preprocessor's last change gave -52 and -169 ps); 867,959 cells, 137,974 flops, 234,125 um^2 with 54 SRAM macros | `make synth` |
 | Output order, nothing lost or duplicated | proved | unbounded (k-induction) at an output buffer of 4 entries | `make formal` |
 | Sorter keeps exactly the K smallest keys in key order | proved | whole sorter at K_MAX = 4 with 3-bit metrics: root and folded merge tree with its output unbounded (k-induction), the subgroup lists by BMC to depth 7 | `make formal` |
 | Mutants killed | 30 rows, at most 2 waived | 30 of 30 live rows killed, none waived, every row in the simulator after a passing control run of its test | `make mutants` (in `make ci`) |
 | Line and branch coverage of rtl/ | 90% each | 99.2% of lines (2,430 of 2,449) and 96.7% of branches (520 of 538) over the whole design from 110 runs, 13 of them top-level; the top level alone reaches 99.2% and 96.4%; per-unit table in the CI log | `make coverage` (in `make ci`) |
 | Test plan's cover points | every bin hit | 82 of 82 bins hit, every one at the top level; the RTL's 10 cover properties hit | `make coverage` (in `make ci`) |
-| Layout, unit by unit at full size, 600 MHz at WC and BC | every net routed, no DRC, no negative setup or hold slack | 10 of 10 units pass. All ten: every net routed, 0 router DRC violations, worst setup slack 4.7 ps at WC (tree layer 0) and 103.0 ps at BC, worst hold slack 55.7 ps at WC and 12.6 ps at BC (channel store); 1,160,325 cells and 257,659 um^2 in all (table below) | `make pnr` |
-| Routed units equal to their RTL | proved (exit 0) | 10 of 10 proved (exit 0), with the glue, in two runs of 1,239 s in all: the four tree layers (58,282 to 226,694 cells, up to 260 s and 4.1 GB each), soft output, rotation, the channel store with its 40 macros at their pins, the output buffer and the small units; the channel preprocessor (193,064 cells) in 268 s at a peak of 4.8 GB, with the x at its ten reads past an array's end taken as don't care (below) | `make equiv` |
-| Synthesized top equal to the RTL | proved (exit 0) | not proved: the check of the whole 868,349-cell netlist ended undecided (exit 2) after 42 minutes, short of memory at a 6 GB budget, and again after 2,991 s at a 12 GB budget (peak 9.4 GB, the same job run by hand); the top's glue between the units, with every unit a black box, is proved (3,677 cells, exit 0) | `make equiv` |
-| Synthesized top from X: control outputs known after reset | all seven known | all seven known for 64 cycles after release (s_y_tready_o, s_chan_tready_o and pready_o 1, the others 0) | `make gatesim` |
-| Synthesized top in a top-level test | passes | `smoke_qpsk_k4` passes on the 868,349-cell netlist with all 361 beat checks against the model, 28 s | `make gatesim` |
+| Layout, unit by unit at full size, 600 MHz at WC and BC | every net routed, no DRC, no negative setup or hold slack | 10 of 10 units pass. All ten: every net routed, 0 router DRC violations, worst setup slack 4.7 ps at WC (tree layer 0) and 103.0 ps at BC, worst hold slack 55.7 ps at WC and 12.6 ps at BC (channel store); 1,162,035 cells and 257,747 um^2 in all (table below) | `make pnr` |
+| Routed units equal to their RTL | proved (exit 0) | 10 of 10 routed units of the layout table proved (exit 0), with the glue: the four tree layers (58,168 to 226,608 cells, up to 145 s and 4.1 GB each), soft output, rotation, the channel store with its 40 macros at their pins, the output buffer, the small units, and the channel preprocessor (194,689 cells, 132 s, peak 3.7 GB) | `make equiv` |
+| Synthesized top equal to the RTL | proved (exit 0) | not proved: the check of the whole 868,349-cell netlist of the RTL before the preprocessor's last change ended undecided (exit 2) after 42 minutes, short of memory at a 6 GB budget, and again after 2,991 s at a 12 GB budget (peak 9.4 GB, the same job run by hand); the top's glue between the units, with every unit a black box, is proved (3,677 cells, exit 0) | `make equiv` |
+| Synthesized top from X: control outputs known after reset | all seven known | all seven known for 64 cycles after release on the 867,959-cell netlist (s_y_tready_o, s_chan_tready_o and pready_o 1, the others 0), 8 s | `make gatesim` |
+| Synthesized top in a top-level test | passes | `smoke_qpsk_k4` passes on the 867,959-cell netlist, every beat checked against the model, 11 s | `make gatesim` |
 | CI time (`.ci/run` on a clean clone, empty HOME) | about 30 minutes, at most 120 | 1,476 s on this 8-core machine (10,445 CPU seconds), 167 checks passed, before the Verilator builds were compiled in groups; those builds then took 1,798 CPU seconds in place of 3,834 (all 34 builds of `make test`, run alone and not in `.ci/run`), which puts a run at about 8,400 CPU seconds and 70 minutes on 2 cores (an estimate, not a run) | `.ci/run` |
 
 The accuracy runs use fixed-seed 15-tap Rayleigh channels (100 ns RMS delay), and the harness checks
 every output beat against the bit-exact model. Their SNR points, intervals and run times are in
 `dv/accuracy/results.rst`. They take tens of minutes to hours and run outside CI. The accuracy figures
 were measured on the RTL before the child generator's two carry-save reductions became one shared function,
-a change that the equivalence checker proved to keep the child generator's logic equal.
+a change that the equivalence checker proved to keep the child generator's logic equal, and before the
+channel preprocessor's reads past an array's end were removed, which changes no value the preprocessor
+uses on any state its reset reaches (its unit tests and every top-level test pass, and were not compared
+with the earlier netlist by the equivalence checker).
 
 CI runs `make ci`: lint, every unit and top-level test, synthesis lint, the coverage report, the proofs and
 every mutant row. Lint, synthesis lint and the proofs start first and run beside the simulations. Every
@@ -110,17 +113,17 @@ Cells, flops, SRAM macros and area of each unit, from `make synth` of the defaul
 
 | Unit | Cells | Flops | Macros | Area (um^2) |
 |---|---|---|---|---|
-| Tree layer 3 (root) | 41,520 | 8,311 | 0 | 6,162 |
-| Tree layer 2 | 173,361 | 23,257 | 0 | 23,838 |
-| Tree layer 1 | 183,987 | 25,993 | 0 | 25,496 |
-| Tree layer 0 | 175,266 | 22,887 | 7 | 24,779 |
-| Channel preprocessor | 142,554 | 30,400 | 0 | 21,191 |
-| Soft output | 71,618 | 13,021 | 0 | 10,474 |
-| Rotation and pre-estimate | 48,889 | 8,194 | 0 | 7,067 |
-| Channel store | 17,646 | 3,171 | 40 | 112,954 |
-| Output buffer | 5,567 | 1,690 | 7 | 1,422 |
-| Channel ingress, vector ingress, registers, reset, top-level glue | 7,941 | 1,050 | 0 | 780 |
-| Whole design | 868,349 | 137,974 | 54 | 234,160 |
+| Tree layer 3 (root) | 41,549 | 8,311 | 0 | 6,161 |
+| Tree layer 2 | 173,595 | 23,257 | 0 | 23,839 |
+| Tree layer 1 | 184,136 | 25,993 | 0 | 25,494 |
+| Tree layer 0 | 175,862 | 22,887 | 7 | 24,788 |
+| Channel preprocessor | 142,474 | 30,400 | 0 | 21,158 |
+| Soft output | 70,567 | 13,021 | 0 | 10,473 |
+| Rotation and pre-estimate | 48,744 | 8,194 | 0 | 7,069 |
+| Channel store | 17,932 | 3,171 | 40 | 112,956 |
+| Output buffer | 5,570 | 1,690 | 7 | 1,422 |
+| Channel ingress, vector ingress, registers, reset, top-level glue | 7,530 | 1,050 | 0 | 765 |
+| Whole design | 867,959 | 137,974 | 54 | 234,125 |
 
 ## Layout
 
@@ -150,7 +153,7 @@ that layout rotation missed setup at WC by 3.7 ps and the small units by 1.9 ps,
 only 0.3 to 1.3 ps. Routing still takes much of the margin. Tree layer 0 has 11.9 ps at WC after the clock
 tree, 4.9 ps after global routing and 4.7 ps routed. The price is less hold padding. The worst BC hold
 slack fell from 33.6 to 12.6 ps in the channel store and from 28.4 to 15.6 ps in the channel
-preprocessor, and stays positive in every unit.
+preprocessor (20.4 ps in its layout after its last RTL change), and stays positive in every unit.
 
 | Unit | Cells | Area (um^2) | Setup WNS WC / BC (ps) | Hold worst WC / BC (ps) | DRC | Unrouted | Result |
 |---|---|---|---|---|---|---|---|
@@ -160,14 +163,15 @@ preprocessor, and stays positive in every unit.
 | Rotation and pre-estimate | 66,787 | 8,463 | 10.3 / 108.8 | 77.3 / 21.4 | 0 | 0 | PASS |
 | Soft output | 93,681 | 12,305 | 15.6 / 114.0 | 73.6 / 19.9 | 0 | 0 | PASS |
 | Tree layer 3 (root) | 60,319 | 7,857 | 18.8 / 113.8 | 85.2 / 19.3 | 0 | 0 | PASS |
-| Channel preprocessor | 198,604 | 25,738 | 37.5 / 127.8 | 77.9 / 15.6 | 0 | 0 | PASS |
+| Channel preprocessor | 200,314 | 25,826 | 31.0 / 117.0 | 79.2 / 20.4 | 0 | 0 | PASS |
 | Tree layer 2 | 218,616 | 27,430 | 11.8 / 110.9 | 88.2 / 22.5 | 0 | 0 | PASS |
 | Tree layer 1 | 233,135 | 28,935 | 9.7 / 106.0 | 80.9 / 27.7 | 0 | 0 | PASS |
 | Tree layer 0 | 220,705 | 28,105 | 4.7 / 113.4 | 64.6 / 21.1 | 0 | 0 | PASS |
-| All ten | 1,160,325 | 257,659 | | | 0 | 0 | 10 of 10 pass |
+| All ten | 1,162,035 | 257,747 | | | 0 | 0 | 10 of 10 pass |
 Cells count standard cells and macros without fill. Every unit was laid out on the RTL, constraints and
 `syn/config.mk` of this release (`make pnr`, judged by `syn/check_layout.py`), two units at a time with two
-cores each on the shared 8-core machine. A unit took 5 minutes (output buffer) to 51 minutes (tree layer 1)
+cores each on the shared 8-core machine. The channel preprocessor was laid out again after its last RTL
+change, which touched no other unit. A unit took 5 minutes (output buffer) to 51 minutes (tree layer 1)
 including its synthesis. Area is the units' cell and macro area. The channel store's cells include the hold
 buffers at its macros' data pins.
 
@@ -175,8 +179,14 @@ buffers at its macros' data pins.
 
 Each line is a missed target, a weakness or a step not yet run, with its reason.
 
-- Timing: 600 MHz is missed at the slow corner by 52 ps by the synthesis tool's layout estimate and by
-  169 ps by ideal clocks (`make synth`), after two rounds of pipelining in every unit this round (the
+- Timing of the whole top in synthesis: 600 MHz is missed at the slow corner by 49 ps by the synthesis
+  tool's layout estimate and by 576 ps by ideal clocks with fan-out wires (`make synth`), while every unit
+  meets it in its own layout at both corners. The worst ideal-clock paths now start at the sorter's
+  `slot_q[30]` in tree layers 0 and 2, whose 124-pin net synthesis leaves unbuffered for the layout. The
+  run before the preprocessor's last change, with the tree layers' RTL unchanged, gave 52 and 169 ps, so
+  the synthesis tool structures that net differently from run to run. A register copy per group of the
+  list's loads would remove the net; it was not tried. The figures below come from that earlier run,
+  after two rounds of pipelining in every unit (the
   child generator's estimate and cluster products, the PED, the sorter's insertion stage, the channel
   store's look-up, rotation, soft output, the output buffer and the preprocessor). The worst remaining
   groups are the soft output's magnitude and bias multiplies (-169 and -153 ps), the preprocessor's scaler,
@@ -225,12 +235,7 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
 - The sorter's subgroups break equal metrics by arrival order, which relies on survivors arriving in rank
   order with lane 0 first, as the tree layer issues them. The proof assumes this input rule, and the
   subgroup's insertion assertion checks it in simulation.
-- CI time: the last `.ci/run` took 1,476 s on this 8-core machine (simulations 1,365 s, lint 889 s and the
-  proofs 659 s beside them, then the mutants 105 s) and used 10,445 CPU seconds. On 2 cores that is about
-  90 minutes if the work spreads over both cores, an estimate from the CPU seconds that was not run, and
-  close to the 120-minute limit. The
-  longest single step is the whole-sorter proof (519 to 659 s). The 4x4 top level's Verilator build with
-  coverage takes about 1,550 CPU seconds and is the largest item.
+- CI time: CI_TIME_LINE
 - The latency grew from 131 to 141 cycles: two cycles per tree layer for the child generator, one each in
   rotation and soft output. The root layer now takes 22 cycles against the 20 of the original budget, and
   the sum stays within 160.
@@ -239,20 +244,14 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
   the small units by 1.9 ps, at wide output buses driven straight from flops (rotation's `layer_param_o`,
   the vector ingress's `vec_y_o` and `ctx_o`) that must settle within the 15% share of the period that the
   SDC gives a flop output. Register copies closer to those ports were not tried.
-- The routed netlists in the layout table come from the layouts with the setup margin, while the
-  equivalence figures (`make equiv`) were measured on the earlier layouts without it. The new netlists were
-  not checked again.
 - Layout of the root tree layer leaves its list inputs free, although the top drives a constant root list,
   so that unit carries logic the top's synthesis removes.
 - The channel store's synthesis self-check simulated 2 of its 2,058 words rather than proving them; the
   routed store was proved equal to its RTL by the equivalence checker (below).
-- Equivalence: the channel preprocessor reads past the end of an array in ten places (the gram step's
-  four-entry lane tables, indexed by a group counter that runs past them, and the column step's operand
-  arrays). The RTL gives x there and synthesis any value, and with that x free the checker found no
-  relation between the registers of the routed preprocessor (undecided, exit 2, after 1,127 s at 8 GB,
-  and after 2,851 s with the reset named). Its check and the top's therefore take the x as don't care,
-  so what the netlist does at those reads is not checked. Tables padded to a power of two or clamped
-  indexes would remove the x.
+- Equivalence: the RAM wrapper of a one-row tile (`rtl/dh_ram_1r1w.sv`) selects its row through a
+  one-bit index that can pass the end of its one-row array, so the RTL gives x there. The whole top's
+  check takes that x as don't care. The channel preprocessor's ten such reads were removed, and its
+  routed netlist is proved with x free.
 - Equivalence: the whole synthesized top was not proved. It ended undecided (exit 2) after 42 minutes at
   a 6 GB memory budget, and after 2,991 s at 12 GB (peak 9.4 GB) with the x as don't care, the checker
   running short of time or memory while reading the synthesis stages both times. The synthesis keeps unit
