@@ -82,14 +82,14 @@ Every figure names the make target that measured it. Targets are the requirement
 | Output order, nothing lost or duplicated | proved | unbounded (k-induction) at an output buffer of 4 entries | `make formal` |
 | Sorter keeps exactly the K smallest keys in key order | proved | whole sorter at K_MAX = 4 with 3-bit metrics: root and folded merge tree with its output unbounded (k-induction), the subgroup lists by BMC to depth 7 | `make formal` |
 | Mutants killed | 30 rows, at most 2 waived | 30 of 30 live rows killed, none waived, every row in the simulator after a passing control run of its test | `make mutants` (in `make ci`) |
-| Line and branch coverage of rtl/ | 90% each | 99.2% of lines (2,430 of 2,449) and 96.7% of branches (520 of 538) over the whole design from 110 runs, 13 of them top-level; the top level alone reaches 99.2% and 96.4%; per-unit table in the CI log | `make coverage` (in `make ci`) |
+| Line and branch coverage of rtl/ | 90% each | 99.2% of lines (2,436 of 2,455) and 96.7% of branches (520 of 538) over the whole design from 126 runs, 26 of them top-level; the top level alone reaches 99.2% and 96.4%; per-unit table in the CI log | `make coverage` (in `make ci`) |
 | Test plan's cover points | every bin hit | 82 of 82 bins hit, every one at the top level; the RTL's 10 cover properties hit | `make coverage` (in `make ci`) |
 | Layout, unit by unit at full size, 600 MHz at WC and BC | every net routed, no DRC, no negative setup or hold slack | 10 of 10 units pass. All ten: every net routed, 0 router DRC violations, worst setup slack 4.7 ps at WC (tree layer 0) and 103.0 ps at BC, worst hold slack 55.7 ps at WC and 12.6 ps at BC (channel store); 1,162,035 cells and 257,747 um^2 in all (table below) | `make pnr` |
 | Routed units equal to their RTL | proved (exit 0) | 10 of 10 routed units of the layout table proved (exit 0), with the glue: the four tree layers (58,168 to 226,608 cells, up to 145 s and 4.1 GB each), soft output, rotation, the channel store with its 40 macros at their pins, the output buffer, the small units, and the channel preprocessor (194,689 cells, 132 s, peak 3.7 GB) | `make equiv` |
 | Synthesized top equal to the RTL | proved (exit 0) | not proved: the check of the whole 868,349-cell netlist of the RTL before the preprocessor's last change ended undecided (exit 2) after 42 minutes, short of memory at a 6 GB budget, and again after 2,991 s at a 12 GB budget (peak 9.4 GB, the same job run by hand); the top's glue between the units, with every unit a black box, is proved (3,677 cells, exit 0) | `make equiv` |
 | Synthesized top from X: control outputs known after reset | all seven known | all seven known for 64 cycles after release on the 867,959-cell netlist (s_y_tready_o, s_chan_tready_o and pready_o 1, the others 0), 8 s | `make gatesim` |
 | Synthesized top in a top-level test | passes | `smoke_qpsk_k4` passes on the 867,959-cell netlist, every beat checked against the model, 11 s | `make gatesim` |
-| CI time (`.ci/run` on a clean clone, empty HOME) | about 30 minutes, at most 120 | 1,476 s on this 8-core machine (10,445 CPU seconds), 167 checks passed, before the Verilator builds were compiled in groups; those builds then took 1,798 CPU seconds in place of 3,834 (all 34 builds of `make test`, run alone and not in `.ci/run`), which puts a run at about 8,400 CPU seconds and 70 minutes on 2 cores (an estimate, not a run) | `.ci/run` |
+| CI time (`.ci/run` on a clean clone, empty HOME) | about 30 minutes, at most 120 | 1,221 s on this 8-core machine (8,343 CPU seconds), 183 checks passed; 3,526 s (59 minutes, 6,995 CPU seconds) with the run held to 2 cores of it, 170 checks passed, before the last 13 top-level tests joined; the build folder ends at about 0.5 GB and peaked at 1.0 GB | `.ci/run` |
 
 The accuracy runs use fixed-seed 15-tap Rayleigh channels (100 ns RMS delay), and the harness checks
 every output beat against the bit-exact model. Their SNR points, intervals and run times are in
@@ -235,7 +235,10 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
 - The sorter's subgroups break equal metrics by arrival order, which relies on survivors arriving in rank
   order with lane 0 first, as the tree layer issues them. The proof assumes this input rule, and the
   subgroup's insertion assertion checks it in simulation.
-- CI time: CI_TIME_LINE
+- CI time: the last `.ci/run` took 1,221 s on this 8-core machine, about 20 minutes, within the 30-minute
+  aim, and 3,526 s when held to 2 cores (before 13 top-level tests joined, about 500 CPU seconds). Lint is
+  now the longest step: Verilator -Wall of the 8x8 top took the whole run beside the simulations, and the
+  whole-sorter proof 1,020 s. Of the 8,343 CPU seconds, the Verilator builds take about 1,800.
 - The latency grew from 131 to 141 cycles: two cycles per tree layer for the child generator, one each in
   rotation and soft output. The root layer now takes 22 cycles against the 20 of the original budget, and
   the sum stays within 160.
