@@ -306,20 +306,16 @@ package dh_tb_pkg;
     end
   endfunction
 
-  // y = H s + n with random symbols of the given modulations; the level indices are returned
-  function automatic dh_tb_vec_t received(dh_tb_tone_t tone, dh_tb_mod_t modulation, output int level_i[N_ANT],
-                                          output int level_q[N_ANT]);
+  // y = H s + n for the symbols at the given level indices
+  function automatic dh_tb_vec_t received_at(dh_tb_tone_t tone, dh_tb_mod_t modulation, input int level_i[N_ANT],
+                                             input int level_q[N_ANT]);
     dh_tb_vec_t y;
     int s_re[N_ANT];
     int s_im[N_ANT];
-    int unsigned deviation;
+    int unsigned deviation = int'(isqrt(longint'(tone.nvar) * 512));
     for (int c = 0; c < N_ANT; c++) begin
-      int levels = 2 << modulation[c];
-      level_i[c] = $urandom_range(levels - 1);
-      level_q[c] = $urandom_range(levels - 1);
       symbol(modulation[c], level_i[c], level_q[c], s_re[c], s_im[c]);
     end
-    deviation = int'(isqrt(longint'(tone.nvar) * 512));
     for (int r = 0; r < N_ANT; r++) begin
       longint acc_re = 0;
       longint acc_im = 0;
@@ -331,6 +327,17 @@ package dh_tb_pkg;
       y.im[r] = clamp16(((acc_im + 2048) >>> 12) + 64'(gauss(deviation)));
     end
     return y;
+  endfunction
+
+  // y = H s + n with random symbols of the given modulations; the level indices are returned
+  function automatic dh_tb_vec_t received(dh_tb_tone_t tone, dh_tb_mod_t modulation, output int level_i[N_ANT],
+                                          output int level_q[N_ANT]);
+    for (int c = 0; c < N_ANT; c++) begin
+      int levels = 2 << modulation[c];
+      level_i[c] = $urandom_range(levels - 1);
+      level_q[c] = $urandom_range(levels - 1);
+    end
+    return received_at(tone, modulation, level_i, level_q);
   endfunction
 
   function automatic dh_tb_vec_t random_vec(int magnitude);

@@ -1181,27 +1181,12 @@ package dh_tb_test_pkg;
 
     // A vector whose symbols sit on the outermost levels of each axis
     function dh_tb_vec_t edge_vector(dh_tb_tone_t tone, output int level_i[N_ANT], output int level_q[N_ANT]);
-      dh_tb_vec_t y;
-      int s_re[N_ANT];
-      int s_im[N_ANT];
-      int unsigned deviation = int'(isqrt(longint'(tone.nvar) * 512));
       for (int c = 0; c < N_ANT; c++) begin
         int levels = 2 << modulation[c];
         level_i[c] = ($urandom_range(1) == 1) ? levels - 1 : 0;
         level_q[c] = ($urandom_range(1) == 1) ? levels - 1 : 0;
-        symbol(modulation[c], level_i[c], level_q[c], s_re[c], s_im[c]);
       end
-      for (int r = 0; r < N_ANT; r++) begin
-        longint acc_re = 0;
-        longint acc_im = 0;
-        for (int c = 0; c < N_ANT; c++) begin
-          acc_re += longint'(tone.re[c][r]) * s_re[c] - longint'(tone.im[c][r]) * s_im[c];
-          acc_im += longint'(tone.re[c][r]) * s_im[c] + longint'(tone.im[c][r]) * s_re[c];
-        end
-        y.re[r] = clamp16(((acc_re + 2048) >>> 12) + 64'(gauss(deviation)));
-        y.im[r] = clamp16(((acc_im + 2048) >>> 12) + 64'(gauss(deviation)));
-      end
-      return y;
+      return received_at(tone, modulation, level_i, level_q);
     endfunction
 
     // 256-QAM on every stream and mixed with 256-QAM, symbols on the outermost levels, over ordinary
