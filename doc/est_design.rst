@@ -1,0 +1,96 @@
+Channel estimator design
+========================
+
+The estimator is a chain of three passes over symbols held in single-port slot RAMs. The ingress writes each
+symbol into a free slot. The channel pass reads a packet's training slots together, tone by tone, and sends the
+set. Each data symbol then gets a pilot pass, which reads its pilot tones and runs the phase tracking loop, and a
+data pass, which reads its data tones and rotates them out. A slot has one owner at a time (the ingress while it
+writes, then the pass that reads it), so the RAMs need no arbitration beyond the owner's port. This document
+gives the units and the signals between them, which ``rtl/dh_est_top.sv`` wires and ``rtl/dh_est_pkg.sv``
+types.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Job
+   * - Registers
+     - ``dh_est_regs``
+     - APB4, configuration, the TMAP_INDEX/TMAP_DATA window and pilot count, STATUS, counters, ``irq_o``
+   * - Ingress
+     - ``dh_est_ingress``
+     - symbol and packet rules, slot and context allocation, slot writes, noise sums, configuration
+       snapshots, the training and data queues, its tone map copy (KIND and NOISE)
+   * - Symbol slots
+     - ``dh_est_slots``
+     - ``N_SLOTS`` single-port RAMs of ``N_TONES`` words behind ``dh_ram_sp``, the free bitmap, three read
+       ports
+   * - Channel pass
+     - ``dh_est_channel``
+     - LS, smoothing, normalization, noise variance, pilot references and constants, ``m_chan``, the second
+       ordering rule, its tone map copy (TRAIN and KIND)
+   * - Pilot pass
+     - ``dh_est_phase``
+     - pilot tables and loop state per context, phase and slope per data symbol
+   * - Data pass
+     - ``dh_est_rotate``
+     - the first ordering rule with the commit wait, rotation, ``m_y``, slot and context release
+   * - CORDIC
+     - ``dh_est_cordic``
+     - pipelined rotation and vectoring, one operation per cycle, ``CORDIC_LAT`` cycles, used by the pilot and
+       data passes
+
+Slot layout
+-----------
+
+A training symbol is written at address k for tone k, every tone. A data symbol is written compactly: its j-th
+data tone (ascending) at address j, its pilot m at address ``N_TONES`` - 1 - m, and null tones not at all. Every
+word carries its tone index beside the samples, so the data pass reads addresses 0 to N_D - 1 in one run and the
+pilot pass reads ``N_TONES`` - 1 - m, with no search of the tone map.
+
+Signals between units
+---------------------
+
+Slot allocation
+  ``free_valid_o`` and ``free_index_o`` show the lowest free slot. The ingress raises ``slot_alloc_o`` in the
+  cycle of a symbol's first beat when it takes that slot, which leaves the free set at that edge. A unit frees
+  slots by a one-cycle mask (``slot_release_o``); they are free from the next cycle. Freeing a slot that is not
+  taken is an assertion failure.
+
+Slot access
+  A write is one cycle of ``wr_en``, index, address and word. A read request is one cycle of ``rd_en``, index
+  (or ``N_LTF`` indices for the channel pass) and address, and its word is on ``rd_data`` exactly
+  ``SLOT_RD_LAT`` cycles later. Only the slot's owner addresses it, and two ports never address one slot in the
+  same cycle (assertion).
+
+Queues
+  ``train_*``, ``data_*`` and ``rot_*`` are valid/ready pairs with stable payloads, held in the producing unit.
+  The training queue holds at most ``N_CTX`` groups and the data queue ``N_SLOTS`` + ``N_CTX`` entries, so
+  neither fills before the slots do. A data queue entry with ``last`` set marks the end of its packet and carries
+  only ``ctx``.
+
+Contexts
+  ``ctx_take_o`` pulses with ``ctx_take_id_o`` at the edge that accepts a first-symbol beat that opens a packet.
+  The pilot pass clears that context's tables and loop, the data pass its set state, and the ingress stores the
+  snapshot ``ctx_cfg_o[ctx]``. The data pass pulses ``ctx_release_o`` when it has processed the packet's end
+  marker after the packet's last ``m_y`` beat. The ingress frees by itself a context whose packet went bad
+  before its set was queued. ``ctx_busy_o`` and ``ctx_oldest_o`` (the older of two busy contexts) let the
+  channel pass hold a TLAST beat while the other context holds an older packet.
+
+Channel pass results
+  During its scan the channel pass writes each pilot's tone and g_m (``pilot_wr_o``), and at the end of the scan
+  pulses ``packet_o.valid`` with N_P, kbar, invQ and b, after which the pilot pass may process that context's
+  symbols. ``set_sent_o`` pulses at the edge that accepts the set's TLAST beat, or at the end of the scan with
+  ``set_empty_o`` for a set with no data tone.
+
+Tone map
+  ``tmap_wr`` broadcasts a taken TMAP_DATA write (``we``, index and entry) to the copies. Its index is always the
+  TMAP_INDEX register, and each copy shows its entry at that index (``tmap_kind_o``, ``tmap_noise_o``,
+  ``tmap_train_o``) for read-back and the pilot count.
+
+Events
+  One pulse per event and cycle from each unit, gathered by the registers into STATUS and the counters.

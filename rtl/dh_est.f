@@ -1,0 +1,16 @@
++incdir+rtl
+rtl/dh_pkg.sv
+rtl/dh_est_pkg.sv
+rtl/dh_est_reg_pkg.sv
+rtl/dh_reset_sync.sv
+rtl/dh_ram_sp.sv
+rtl/dh_ram_1r1w.sv
+rtl/dh_divider.sv
+rtl/dh_est_cordic.sv
+rtl/dh_est_regs.sv
+rtl/dh_est_ingress.sv
+rtl/dh_est_slots.sv
+rtl/dh_est_channel.sv
+rtl/dh_est_phase.sv
+rtl/dh_est_rotate.sv
+rtl/dh_est_top.sv

@@ -1,0 +1,3 @@
++define+DH_N_ANT=8
++define+DH_N_TONES=1024
+-f rtl/dh_est.f
