@@ -29,7 +29,7 @@ endif
 ELAB_FILELIST = $(call filelist,$(DEFAULT_BUILD))
 SYNTH_FILELIST = $(call filelist,$(DEFAULT_BUILD))
 
-.PHONY: help lint test coverage coverage-report elab synth gatesim pnr ci formal mutants versions \
+.PHONY: help lint test coverage coverage-report elab elab-one synth gatesim pnr ci formal mutants versions \
   print-team-tools partial-lists clean
 
 help:
@@ -61,30 +61,37 @@ ifeq ($(PARTIAL),1)
 	done
 endif
 
-# The builds are linted at once, each on its own core, and their logs printed in order
+# The builds are linted at once, each on its own core, and their logs printed in order. Each entry is
+# top:name:file list, the detector's builds first, then the channel estimator's.
+EST_TOP ?= dh_est_top
+EST_LINT_BUILDS ?= 2x2 4x4 8x8
+LINT_ENTRIES = $(foreach build,$(LINT_BUILDS),$(TOP):$(build):$(call filelist,$(build))) \
+  $(foreach build,$(EST_LINT_BUILDS),$(EST_TOP):est_$(build):rtl/est_build_$(build).f)
+
 lint: partial-lists
 	@command -v verilator >/dev/null || { echo "ERROR: verilator not found"; exit 1; }
 	@command -v slang >/dev/null || { echo "ERROR: slang not found"; exit 1; }
 	@rm -rf $(BUILD)/lint; mkdir -p $(BUILD)/lint; \
-	for build in $(LINT_BUILDS); do \
-	  list=$(BUILD)/partial/build_$$build.f; [ "$(PARTIAL)" = 1 ] || list=rtl/build_$$build.f; \
+	for entry in $(LINT_ENTRIES); do \
+	  IFS=: read -r top build list <<< "$$entry"; \
 	  ( bad=""; begin=$$(date +%s); \
-	    echo "== Verilator -Wall, build $$build, top $(TOP)"; \
+	    echo "== Verilator -Wall, build $$build, top $$top"; \
 	    verilator --lint-only --quiet-stats -Wall -Mdir $(BUILD)/lint/obj_$$build \
-	      --top-module $(TOP) $(LINT_WAIVERS) -f $$list $(MODEL_FILES) || bad="$$bad verilator:$$build"; \
-	    echo "== slang, build $$build, top $(TOP)"; \
-	    slang --quiet --error-limit 50 -Werror --top $(TOP) -f $$list $(MODEL_FILES) || bad="$$bad slang:$$build"; \
+	      --top-module $$top $(LINT_WAIVERS) -f $$list $(MODEL_FILES) || bad="$$bad verilator:$$build"; \
+	    echo "== slang, build $$build, top $$top"; \
+	    slang --quiet --error-limit 50 -Werror --top $$top -f $$list $(MODEL_FILES) || bad="$$bad slang:$$build"; \
 	    echo "== build $$build linted in $$(( $$(date +%s) - begin )) s"; \
 	    echo "done$$bad" > $(BUILD)/lint/$$build.status ) > $(BUILD)/lint/$$build.log 2>&1 </dev/null & \
 	done; \
 	wait; failed=""; \
-	for build in $(LINT_BUILDS); do \
+	for entry in $(LINT_ENTRIES); do \
+	  IFS=: read -r top build list <<< "$$entry"; \
 	  cat $(BUILD)/lint/$$build.log; \
 	  status=$$(cat $(BUILD)/lint/$$build.status 2>/dev/null); \
 	  case "$$status" in done*) failed="$$failed$${status#done}" ;; *) failed="$$failed $$build" ;; esac; \
 	done; \
 	if [ -n "$$failed" ]; then echo "ERROR: lint failed:$$failed"; exit 1; fi; \
-	echo "lint: clean on $(LINT_BUILDS)"
+	echo "lint: clean on $(LINT_BUILDS) ($(TOP)) and $(EST_LINT_BUILDS) ($(EST_TOP))"
 
 # The compiler cache of the Verilator builds, which share Verilator's runtime
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
@@ -119,7 +126,13 @@ coverage-report:
 	@$(PYTHON) dv/scripts/coverage_report.py --data $(COVERAGE_DATA) --out $(COVERAGE_DIR) \
 	  --exclusions $(COVERAGE_EXCLUSIONS) --target 90
 
+# Synthesis lint of the detector's default build, then of the channel estimator's
 elab: partial-lists
+	$(ELAB_RECIPE)
+	@$(MAKE) --no-print-directory elab-one TOP=$(EST_TOP) ELAB_FILELIST=rtl/est_build_$(DEFAULT_BUILD).f \
+	  ELAB_DIR=$(BUILD)/elab_est
+
+elab-one:
 	$(ELAB_RECIPE)
 
 synth: partial-lists

@@ -15,6 +15,10 @@
 # top-level test default_k12_mixed (all modulations, K = 12, random backpressure).
 #
 # Usage: dv/mutants/draw.sh [--output FILE] [--seed WORD] [--append] [--control N] [--data N]
+#                           [--block detector|estimator]
+# --block picks the block's RTL files, its default table and its top-level test: the detector's rtl/dh_*.sv
+# without rtl/dh_est_*.sv into mutants.tsv, or the channel estimator's rtl/dh_est_*.sv into est_mutants.tsv,
+# whose top-level test is est_top/est_smoke.
 # The table is drawn once; --append adds rows for lines not yet in it, and nothing is ever redrawn.
 # New rows are numbered after the highest ID ever committed in the table, so retired IDs stay retired.
 # --control and --data set how many lines of each class a draw adds (15 each by default), so that a
@@ -24,7 +28,8 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 
-output=dv/mutants/mutants.tsv
+output=""
+block=detector
 seed=dunhuang
 append=0
 count_control=15
@@ -41,9 +46,18 @@ while [ $# -gt 0 ]; do
     --append) append=1; shift ;;
     --control) count_control=$2; shift 2 ;;
     --data) count_data=$2; shift 2 ;;
-    *) echo "usage: $0 [--output FILE] [--seed WORD] [--append] [--control N] [--data N]" >&2; exit 2 ;;
+    --block) block=$2; shift 2 ;;
+    *) echo "usage: $0 [--output FILE] [--seed WORD] [--append] [--control N] [--data N] [--block B]" >&2
+       exit 2 ;;
   esac
 done
+
+case "$block" in
+  detector) default_output=dv/mutants/mutants.tsv; file_filter='^rtl/dh_est_' ;;
+  estimator) default_output=dv/mutants/est_mutants.tsv; file_filter='^rtl/dh_(?!est_)'; top_test=est_smoke ;;
+  *) echo "ERROR: unknown block $block" >&2; exit 2 ;;
+esac
+[ -n "$output" ] || output=$default_output
 
 if [ -e "$output" ] && [ "$append" = 0 ]; then
   echo "ERROR: $output exists; the table is drawn once (use --append to add rows)" >&2
@@ -54,7 +68,7 @@ work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
 # Candidate lines: file, line, class, trimmed text
-mapfile -t rtl_files < <(git ls-files 'rtl/dh_*.sv' | grep -v -E '_pkg\.sv$' | sort)
+mapfile -t rtl_files < <(git ls-files 'rtl/dh_*.sv' | grep -v -E '_pkg\.sv$' | grep -v -P "$file_filter" | sort)
 if [ ${#rtl_files[@]} -eq 0 ]; then
   echo "ERROR: no RTL files found" >&2
   exit 1
@@ -189,6 +203,10 @@ test_of() {
         fi
       fi
     done
+  fi
+  if [ -z "$best" ] && [ "$block" = estimator ]; then
+    printf 'est_top\test_top/%s\n' "$top_test"
+    return
   fi
   if [ -z "$best" ]; then
     printf 'top\ttop/%s\n' "$top_test"

@@ -10,6 +10,8 @@ ROOT = Path(__file__).resolve().parents[2]
 COVER_FILE = "dv/tb/dh_tb_cover.sv"
 RTL_LIST = "rtl/dh_mimo.f"
 TOP_BENCH = "tb_dh_mimo_top"
+ESTIMATOR_BENCH = "est_"
+ESTIMATOR_RTL = "rtl/dh_est_"
 
 # Files of each unit; a file not named here is a unit of its own
 UNITS = {
@@ -128,7 +130,7 @@ def rtl_counts(merged, excluded):
         if path.is_absolute():
             path = path.resolve().relative_to(ROOT) if path.resolve().is_relative_to(ROOT) else path
         file_name = str(path)
-        if not file_name.startswith("rtl/"):
+        if not file_name.startswith("rtl/") or file_name.startswith(ESTIMATOR_RTL):
             continue
         count = int(found.group(2))
         kind = fields.get("t")
@@ -195,7 +197,9 @@ def main():
     parser.add_argument("--target", type=float, default=90.0, help="percent of lines and of branches")
     args = parser.parse_args()
 
-    data = sorted(Path(args.data).glob("*.dat"))
+    # The channel estimator is still being built, and its coverage is not part of the detector's figure, so
+    # its benches (est_*) are left out, as are its RTL files (rtl/dh_est_*)
+    data = sorted(path for path in Path(args.data).glob("*.dat") if not path.stem.startswith(ESTIMATOR_BENCH))
     if not data:
         fail(f"no coverage data in {args.data}")
     top_data = [path for path in data if is_top_level(path)]
