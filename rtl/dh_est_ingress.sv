@@ -1,0 +1,772 @@
+// Ingress: symbol and packet rules, slot and context allocation, slot writes, noise sums and the queues.
+// A symbol's outcome is classified against the packet state at its first beat, every beat is checked for
+// tone order and TLAST, and the symbol is settled at its TLAST beat. Good beats are written to the symbol's
+// slot from a register one cycle after acceptance, using the tone map entry prefetched for the next
+// expected tone. The |Y|^2 of noise tones in training symbols runs through a pipelined sum of squares, and
+// a packet's training group is queued once the last of its terms is in the accumulator.
+`include "dh_assert.svh"
+
+module dh_est_ingress
+  import dh_pkg::TONE_W;
+  import dh_pkg::TAG_W;
+  import dh_pkg::IQ_W;
+  import dh_est_pkg::*;
+(
+    input logic clk_i,
+    // Only the assertions' disable condition and the reset gating of TREADY sample the reset
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // FFT symbols
+    input  logic                                s_fft_tvalid_i,
+    output logic                                s_fft_tready_o,
+    input  logic [               SAMPLES_W-1:0] s_fft_tdata_i,
+    input  logic [$bits(dh_est_fft_user_t)-1:0] s_fft_tuser_i,
+    input  logic                                s_fft_tlast_i,
+
+    // Configuration and tone map
+    input  dh_est_cfg_t     cfg_i,
+    input  dh_est_tmap_wr_t tmap_wr_i,
+    output dh_est_kind_e    tmap_kind_o,
+    output logic            tmap_noise_o,
+    input  logic            close_i,
+
+    // Slots
+    input  logic                               slot_free_valid_i,
+    input  logic              [SLOT_IDX_W-1:0] slot_free_index_i,
+    output logic                               slot_alloc_o,
+    output logic                               slot_wr_en_o,
+    output logic              [SLOT_IDX_W-1:0] slot_wr_index_o,
+    output logic              [   TONE_AW-1:0] slot_wr_addr_o,
+    output dh_est_slot_word_t                  slot_wr_data_o,
+    output logic              [   N_SLOTS-1:0] slot_release_o,
+    input  logic                               slots_in_use_i,
+
+    // Contexts
+    output logic                    ctx_take_o,
+    output logic                    ctx_take_id_o,
+    input  logic                    ctx_release_i,
+    input  logic                    ctx_release_id_i,
+    output dh_est_cfg_t [N_CTX-1:0] ctx_cfg_o,
+    output logic        [N_CTX-1:0] ctx_busy_o,
+    output logic                    ctx_oldest_o,
+
+    // Queues
+    output logic               train_valid_o,
+    input  logic               train_ready_i,
+    output dh_est_train_desc_t train_desc_o,
+    output logic               data_valid_o,
+    input  logic               data_ready_i,
+    output dh_est_data_desc_t  data_desc_o,
+
+    output logic               tmap_busy_o,
+    output dh_est_ingress_ev_t ev_o
+);
+
+  localparam int unsigned LTF_CNT_W = $clog2(N_LTF + 1);
+  localparam int unsigned TONES_CNT_W = TONE_AW + 1;
+  localparam int unsigned SYMBOL_W = 16;
+  localparam logic [TONE_AW-1:0] LAST_TONE = TONE_AW'(N_TONES - 1);
+  localparam int unsigned DATA_DEPTH = N_SLOTS + N_CTX;
+  localparam int unsigned DATA_PTR_W = $clog2(DATA_DEPTH);
+  localparam int unsigned DATA_FILL_W = $clog2(DATA_DEPTH + 1);
+  localparam int unsigned TRAIN_DEPTH = N_CTX;
+  localparam int unsigned TRAIN_PTR_W = $clog2(TRAIN_DEPTH);
+  localparam int unsigned TRAIN_FILL_W = $clog2(TRAIN_DEPTH + 1);
+  // Noise power: squares, I^2 + Q^2, one adder level per stage, then the accumulator
+  localparam int unsigned SQ_W = 2 * IQ_W;
+  localparam int unsigned TERM_W = SQ_W + ANT_W;
+  localparam int unsigned NZ_DEPTH = 3 + ANT_W;
+  localparam int unsigned ACC_LO_W = NSUM_W / 2;
+  localparam int unsigned ACC_HI_W = NSUM_W - ACC_LO_W;
+
+  typedef enum logic [1:0] {
+    PKT_NONE  = 2'd0,
+    PKT_TRAIN = 2'd1,
+    PKT_OPEN  = 2'd2,
+    PKT_BAD   = 2'd3
+  } packet_state_e;
+
+  typedef enum logic [1:0] {
+    SYM_DROP  = 2'd0,
+    SYM_TRAIN = 2'd1,
+    SYM_DATA  = 2'd2
+  } symbol_mode_e;
+
+  typedef struct packed {
+    logic         noise;
+    dh_est_kind_e kind;
+  } tone_info_t;
+
+  typedef logic [N_LTF-1:0][SLOT_IDX_W-1:0] train_slots_t;
+
+  // Slots of the first count training symbols
+  function automatic logic [N_SLOTS-1:0] training_mask(input logic [LTF_CNT_W-1:0] count,
+                                                       input train_slots_t slots);
+    logic [N_SLOTS-1:0] mask;
+    mask = '0;
+    for (int unsigned n = 0; n < N_LTF; n++) begin
+      if (LTF_CNT_W'(n) < count) begin
+        mask[slots[n]] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [DATA_PTR_W-1:0] data_ptr_next(input logic [DATA_PTR_W-1:0] ptr);
+    return (ptr == DATA_PTR_W'(DATA_DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  dh_est_fft_user_t user;
+  assign user = dh_est_fft_user_t'(s_fft_tuser_i);
+
+  // Symbol state
+  logic                            in_symbol_q;
+  logic          [    TONE_AW-1:0] expected_q;
+  symbol_mode_e                    sym_mode_q;
+  logic                            malformed_q;
+  logic          [ SLOT_IDX_W-1:0] sym_slot_q;
+  logic          [   SYMBOL_W-1:0] sym_index_q;
+  logic          [TONES_CNT_W-1:0] data_tones_q;
+  logic          [PILOT_CNT_W-1:0] pilot_tones_q;
+  logic                            close_pending_q;
+
+  // Packet state
+  packet_state_e                   pkt_q;
+  logic                            pkt_ctx_q;
+  logic          [      TAG_W-1:0] pkt_tag_q;
+  logic          [  LTF_CNT_W-1:0] ltf_q;
+  train_slots_t                    train_slots_q;
+  logic          [   SYMBOL_W-1:0] next_symbol_q;
+
+  // Contexts
+  logic          [      N_CTX-1:0] ctx_busy_q;
+  logic                            next_ctx_q;
+  dh_est_cfg_t   [      N_CTX-1:0] ctx_cfg_q;
+  logic          [      N_CTX-1:0] self_free_q;
+  logic                            held_q;
+
+  // Next state
+  logic                            in_symbol_d;
+  logic          [    TONE_AW-1:0] expected_d;
+  symbol_mode_e                    sym_mode_d;
+  logic                            malformed_d;
+  logic          [ SLOT_IDX_W-1:0] sym_slot_d;
+  logic          [   SYMBOL_W-1:0] sym_index_d;
+  logic          [TONES_CNT_W-1:0] data_tones_d;
+  logic          [PILOT_CNT_W-1:0] pilot_tones_d;
+  logic                            close_pending_d;
+  packet_state_e                   pkt_d;
+  logic                            pkt_ctx_d;
+  logic          [      TAG_W-1:0] pkt_tag_d;
+  logic          [  LTF_CNT_W-1:0] ltf_d;
+  train_slots_t                    train_slots_d;
+  logic          [   SYMBOL_W-1:0] next_symbol_d;
+  logic          [      N_CTX-1:0] ctx_busy_d;
+  logic          [      N_CTX-1:0] self_free_d;
+  logic          [    N_SLOTS-1:0] release_d;
+  logic                            held_d;
+
+  // Tone map copy: control state, reset to all null, so it sits in flops rather than a RAM
+  tone_info_t    [    N_TONES-1:0] tmap_q;
+  tone_info_t                      tmap_entry;
+  tone_info_t                      prefetch_q;
+  tone_info_t                      readback_q;
+
+  assign tmap_entry.noise = tmap_wr_i.entry.noise;
+  assign tmap_entry.kind  = tmap_wr_i.entry.kind;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tmap_q     <= '0;
+      prefetch_q <= '0;
+      readback_q <= '0;
+    end else begin
+      if (tmap_wr_i.we) begin
+        tmap_q[tmap_wr_i.index] <= tmap_entry;
+      end
+      // The entry of the next expected tone, with a write at this edge forwarded
+      if (tmap_wr_i.we && (tmap_wr_i.index == expected_d)) begin
+        prefetch_q <= tmap_entry;
+      end else begin
+        prefetch_q <= tmap_q[expected_d];
+      end
+      readback_q <= tmap_q[tmap_wr_i.index];
+    end
+  end
+
+  assign tmap_kind_o  = readback_q.kind;
+  assign tmap_noise_o = readback_q.noise;
+
+  // Beat checks
+  logic accept;
+  logic first_beat;
+  logic symbol_end;
+  logic tone_ok;
+  logic at_last_tone;
+  logic tlast_fault;
+  logic checking;
+  logic malformed_now;
+
+  assign first_beat    = !in_symbol_q;
+  assign accept        = s_fft_tvalid_i && s_fft_tready_o;
+  assign symbol_end    = accept && s_fft_tlast_i;
+  assign tone_ok       = (user.tone == TONE_W'(expected_q));
+  assign at_last_tone  = (expected_q == LAST_TONE);
+  assign tlast_fault   = (s_fft_tlast_i != at_last_tone);
+  assign checking      = first_beat || !malformed_q;
+  assign malformed_now = !checking || !tone_ok || tlast_fault;
+
+  // Packet close: before a first beat at the same edge, or after the symbol in progress
+  logic close_before;
+  logic close_late;
+  logic close_after;
+
+  assign close_before = close_i && !in_symbol_q;
+  assign close_late = close_pending_q || (close_i && in_symbol_q);
+  assign close_after = close_late && symbol_end;
+  assign close_pending_d = close_late && !symbol_end;
+
+  // First beat classification, on the packet state after an immediate close
+  packet_state_e pkt_open;
+  logic          opening;
+  logic          want_train;
+  logic          want_data;
+  logic          needs_slot;
+  logic          start_ok;
+  logic          ends_packet;
+  logic          early_end;
+
+  assign pkt_open = (close_before && (pkt_q inside {PKT_TRAIN, PKT_OPEN})) ? PKT_NONE : pkt_q;
+  assign opening = user.first && user.train;
+  assign want_train = !user.first && user.train && (pkt_open == PKT_TRAIN);
+  assign want_data = !user.first && !user.train && (pkt_open == PKT_OPEN);
+  assign needs_slot = opening || want_train || want_data;
+  assign start_ok = (!needs_slot || slot_free_valid_i) && (!opening || !ctx_busy_q[next_ctx_q]);
+  assign s_fft_tready_o = rst_ni && (in_symbol_q || start_ok);
+
+  assign ends_packet = user.first || (user.train && (pkt_open == PKT_OPEN)) ||
+      (!user.train && (pkt_open == PKT_TRAIN));
+  assign early_end = close_before || (accept && first_beat && ends_packet);
+
+  // Symbol and packet rules
+  symbol_mode_e                       mode_now;
+  logic              [SLOT_IDX_W-1:0] slot_now;
+  logic                               take;
+  logic                               group_capture;
+  logic                               ev_bad;
+  logic                               ev_no_packet;
+  logic                               ev_dropped;
+  logic                               nz_first;
+  logic                               nz_last;
+  logic              [           1:0] push_valid_d;
+  dh_est_data_desc_t [           1:0] push_desc_d;
+  dh_est_data_desc_t                  data_entry;
+  dh_est_data_desc_t                  end_entry;
+
+  always_comb begin
+    pkt_d             = pkt_open;
+    pkt_ctx_d         = pkt_ctx_q;
+    pkt_tag_d         = pkt_tag_q;
+    ltf_d             = ltf_q;
+    train_slots_d     = train_slots_q;
+    next_symbol_d     = next_symbol_q;
+    sym_mode_d        = sym_mode_q;
+    sym_slot_d        = sym_slot_q;
+    sym_index_d       = sym_index_q;
+    release_d         = '0;
+    self_free_d       = '0;
+    take              = 1'b0;
+    group_capture     = 1'b0;
+    ev_bad            = 1'b0;
+    ev_no_packet      = 1'b0;
+    ev_dropped        = 1'b0;
+    nz_first          = 1'b0;
+    nz_last           = 1'b0;
+    push_valid_d      = '0;
+    push_desc_d       = '0;
+
+    data_entry        = '0;
+    data_entry.slot   = sym_slot_q;
+    data_entry.ctx    = pkt_ctx_q;
+    data_entry.tag    = pkt_tag_q;
+    data_entry.symbol = sym_index_q;
+    data_entry.n_data = data_tones_d;
+    end_entry         = '0;
+    end_entry.last    = 1'b1;
+    end_entry.ctx     = pkt_ctx_q;
+
+    // End of the open packet before this beat
+    if (early_end) begin
+      if (pkt_q == PKT_OPEN) begin
+        push_valid_d[0] = 1'b1;
+        push_desc_d[0]  = end_entry;
+      end else if (pkt_q == PKT_TRAIN) begin
+        release_d |= training_mask(ltf_q, train_slots_q);
+        self_free_d[pkt_ctx_q] = 1'b1;
+      end
+    end
+
+    // First beat
+    mode_now = sym_mode_q;
+    if (accept && first_beat) begin
+      mode_now = SYM_DROP;
+      if (opening) begin
+        take          = 1'b1;
+        pkt_d         = PKT_TRAIN;
+        pkt_ctx_d     = next_ctx_q;
+        pkt_tag_d     = user.tag;
+        ltf_d         = '0;
+        next_symbol_d = '0;
+        mode_now      = SYM_TRAIN;
+        nz_first      = 1'b1;
+      end else if (user.first) begin
+        pkt_d  = PKT_BAD;
+        ev_bad = 1'b1;
+      end else if (want_train) begin
+        mode_now = SYM_TRAIN;
+      end else if (want_data) begin
+        mode_now      = SYM_DATA;
+        sym_index_d   = next_symbol_q;
+        next_symbol_d = next_symbol_q + 1'b1;
+      end else if (user.train && (pkt_open == PKT_OPEN)) begin
+        pkt_d  = PKT_BAD;
+        ev_bad = 1'b1;
+      end else if (!user.train && (pkt_open == PKT_TRAIN)) begin
+        pkt_d  = PKT_BAD;
+        ev_bad = 1'b1;
+      end else if (pkt_open == PKT_NONE) begin
+        ev_no_packet = 1'b1;
+      end
+      sym_mode_d = mode_now;
+      sym_slot_d = slot_free_index_i;
+      if (mode_now == SYM_TRAIN) begin
+        train_slots_d[ltf_d] = slot_free_index_i;
+      end
+    end
+    slot_now = (accept && first_beat) ? slot_free_index_i : sym_slot_q;
+
+    // A fault in a training symbol makes its packet bad
+    if (accept && checking && (!tone_ok || tlast_fault) && (mode_now == SYM_TRAIN)) begin
+      ev_bad = 1'b1;
+    end
+
+    // End of the symbol
+    if (symbol_end) begin
+      unique case (mode_now)
+        SYM_TRAIN: begin
+          if (malformed_now) begin
+            release_d |= training_mask(ltf_d + 1'b1, train_slots_d);
+            self_free_d[pkt_ctx_d] = 1'b1;
+            pkt_d                  = PKT_BAD;
+            ev_dropped             = 1'b1;
+          end else begin
+            ltf_d = ltf_d + 1'b1;
+            if (ltf_d == LTF_CNT_W'(N_LTF)) begin
+              pkt_d         = PKT_OPEN;
+              group_capture = 1'b1;
+              nz_last       = 1'b1;
+            end
+          end
+        end
+        SYM_DATA: begin
+          if (malformed_now) begin
+            release_d[slot_now] = 1'b1;
+            ev_dropped = 1'b1;
+          end else begin
+            push_valid_d[0] = 1'b1;
+            push_desc_d[0]  = data_entry;
+          end
+        end
+        default: ev_dropped = 1'b1;
+      endcase
+    end
+
+    // Close after the symbol, which belongs to the packet
+    if (close_after) begin
+      if (pkt_d == PKT_OPEN) begin
+        push_valid_d[1]    = 1'b1;
+        push_desc_d[1]     = end_entry;
+        push_desc_d[1].ctx = pkt_ctx_d;
+        pkt_d              = PKT_NONE;
+      end else if (pkt_d == PKT_TRAIN) begin
+        release_d |= training_mask(ltf_d, train_slots_d);
+        self_free_d[pkt_ctx_d] = 1'b1;
+        pkt_d = PKT_NONE;
+      end
+    end
+  end
+
+  // Symbol counters
+  logic is_data_tone;
+  logic is_pilot_tone;
+  logic [TONES_CNT_W-1:0] data_tones_now;
+  logic [PILOT_CNT_W-1:0] pilot_tones_now;
+
+  assign is_data_tone = (prefetch_q.kind == DH_EST_KIND_DATA);
+  assign is_pilot_tone = (prefetch_q.kind == DH_EST_KIND_PILOT);
+  assign data_tones_now = first_beat ? '0 : data_tones_q;
+  assign pilot_tones_now = first_beat ? '0 : pilot_tones_q;
+
+  always_comb begin
+    in_symbol_d   = in_symbol_q;
+    expected_d    = expected_q;
+    malformed_d   = malformed_q;
+    data_tones_d  = data_tones_q;
+    pilot_tones_d = pilot_tones_q;
+    if (accept) begin
+      in_symbol_d   = !s_fft_tlast_i;
+      expected_d    = s_fft_tlast_i ? '0 : expected_q + 1'b1;
+      malformed_d   = !s_fft_tlast_i && malformed_now;
+      data_tones_d  = data_tones_now + TONES_CNT_W'(is_data_tone);
+      pilot_tones_d = pilot_tones_now + PILOT_CNT_W'(is_pilot_tone);
+    end
+  end
+
+  // Contexts
+  always_comb begin
+    ctx_busy_d = ctx_busy_q & ~self_free_q;
+    if (ctx_release_i) begin
+      ctx_busy_d[ctx_release_id_i] = 1'b0;
+    end
+    if (take) begin
+      ctx_busy_d[next_ctx_q] = 1'b1;
+    end
+  end
+
+  // A packet is held from its context take until contexts, slots and input are all idle
+  assign held_d = take || (held_q && ((ctx_busy_q != '0) || slots_in_use_i || in_symbol_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_symbol_q     <= 1'b0;
+      expected_q      <= '0;
+      sym_mode_q      <= SYM_DROP;
+      malformed_q     <= 1'b0;
+      sym_slot_q      <= '0;
+      sym_index_q     <= '0;
+      data_tones_q    <= '0;
+      pilot_tones_q   <= '0;
+      close_pending_q <= 1'b0;
+      pkt_q           <= PKT_NONE;
+      pkt_ctx_q       <= 1'b0;
+      pkt_tag_q       <= '0;
+      ltf_q           <= '0;
+      train_slots_q   <= '0;
+      next_symbol_q   <= '0;
+      ctx_busy_q      <= '0;
+      next_ctx_q      <= 1'b0;
+      ctx_cfg_q       <= '0;
+      self_free_q     <= '0;
+      held_q          <= 1'b0;
+    end else begin
+      in_symbol_q     <= in_symbol_d;
+      expected_q      <= expected_d;
+      sym_mode_q      <= sym_mode_d;
+      malformed_q     <= malformed_d;
+      sym_slot_q      <= sym_slot_d;
+      sym_index_q     <= sym_index_d;
+      data_tones_q    <= data_tones_d;
+      pilot_tones_q   <= pilot_tones_d;
+      close_pending_q <= close_pending_d;
+      pkt_q           <= pkt_d;
+      pkt_ctx_q       <= pkt_ctx_d;
+      pkt_tag_q       <= pkt_tag_d;
+      ltf_q           <= ltf_d;
+      train_slots_q   <= train_slots_d;
+      next_symbol_q   <= next_symbol_d;
+      ctx_busy_q      <= ctx_busy_d;
+      self_free_q     <= self_free_d;
+      held_q          <= held_d;
+      if (take) begin
+        next_ctx_q            <= !next_ctx_q;
+        ctx_cfg_q[next_ctx_q] <= cfg_i;
+      end
+    end
+  end
+
+  assign slot_alloc_o  = accept && first_beat && needs_slot;
+  assign ctx_take_o    = take;
+  assign ctx_take_id_o = next_ctx_q;
+  assign ctx_cfg_o     = ctx_cfg_q;
+  assign ctx_busy_o    = ctx_busy_q;
+  // With both busy the older is the one a new packet would take next
+  assign ctx_oldest_o  = (&ctx_busy_q) ? next_ctx_q : ctx_busy_q[1];
+  assign tmap_busy_o   = held_d;
+
+  // Slot write and release
+  logic                             wr_en_d;
+  logic            [   TONE_AW-1:0] wr_addr_d;
+  logic                             wr_en_q;
+  logic            [SLOT_IDX_W-1:0] wr_index_q;
+  logic            [   TONE_AW-1:0] wr_addr_q;
+  logic            [   TONE_AW-1:0] beat_tone_q;
+  dh_est_samples_t                  beat_samples_q;
+  logic            [   N_SLOTS-1:0] release_q;
+
+  always_comb begin
+    wr_en_d   = 1'b0;
+    wr_addr_d = expected_q;
+    if (accept && !malformed_now) begin
+      if (mode_now == SYM_TRAIN) begin
+        wr_en_d = 1'b1;
+      end else if (mode_now == SYM_DATA) begin
+        wr_en_d = is_data_tone || is_pilot_tone;
+        if (is_pilot_tone) begin
+          wr_addr_d = LAST_TONE - TONE_AW'(pilot_tones_now);
+        end else begin
+          wr_addr_d = TONE_AW'(data_tones_now);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_en_q   <= 1'b0;
+      release_q <= '0;
+    end else begin
+      wr_en_q   <= wr_en_d;
+      release_q <= release_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_en_d) begin
+      wr_index_q <= slot_now;
+      wr_addr_q  <= wr_addr_d;
+    end
+    if (accept) begin
+      beat_tone_q    <= expected_q;
+      beat_samples_q <= dh_est_samples_t'(s_fft_tdata_i);
+    end
+  end
+
+  assign slot_wr_en_o           = wr_en_q;
+  assign slot_wr_index_o        = wr_index_q;
+  assign slot_wr_addr_o         = wr_addr_q;
+  assign slot_wr_data_o.tone    = beat_tone_q;
+  assign slot_wr_data_o.samples = beat_samples_q;
+  assign slot_release_o         = release_q;
+
+  // Noise power pipeline
+  logic [NZ_DEPTH-1:0]                        nz_add_q;
+  logic [NZ_DEPTH-1:0]                        nz_first_q;
+  logic [NZ_DEPTH-1:0]                        nz_last_q;
+  logic [   N_ANT-1:0][      1:0][  SQ_W-1:0] square_q;
+  logic [     ANT_W:0][N_ANT-1:0][TERM_W-1:0] tree_q;
+  logic [  ACC_LO_W:0]                        acc_lo_q;
+  logic [ACC_HI_W-1:0]                        acc_hi_q;
+  logic [  NCNT_W-1:0]                        acc_count_q;
+  logic                                       acc_last_q;
+  logic [  TERM_W-1:0]                        term;
+  logic                                       term_add;
+  logic                                       term_first;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nz_add_q   <= '0;
+      nz_first_q <= '0;
+      nz_last_q  <= '0;
+    end else begin
+      nz_add_q   <= {nz_add_q[NZ_DEPTH-2:0], accept && (mode_now == SYM_TRAIN) && prefetch_q.noise};
+      nz_first_q <= {nz_first_q[NZ_DEPTH-2:0], nz_first};
+      nz_last_q  <= {nz_last_q[NZ_DEPTH-2:0], nz_last};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      square_q[a][0] <= SQ_W'($signed(beat_samples_q[a].re) * $signed(beat_samples_q[a].re));
+      square_q[a][1] <= SQ_W'($signed(beat_samples_q[a].im) * $signed(beat_samples_q[a].im));
+      tree_q[0][a]   <= TERM_W'(square_q[a][0]) + TERM_W'(square_q[a][1]);
+    end
+    for (int unsigned l = 1; l <= ANT_W; l++) begin
+      for (int unsigned i = 0; i < N_ANT; i++) begin
+        if (i < (N_ANT >> l)) begin
+          tree_q[l][i] <= tree_q[l-1][2*i] + tree_q[l-1][2*i+1];
+        end else begin
+          tree_q[l][i] <= '0;
+        end
+      end
+    end
+  end
+
+  assign term       = tree_q[ANT_W][0];
+  assign term_add   = nz_add_q[NZ_DEPTH-1];
+  assign term_first = nz_first_q[NZ_DEPTH-1];
+
+  // The accumulator adds in two halves and passes the low half's carry on a cycle later, so a 48-bit
+  // add never sits in one cycle. The sum is complete one cycle after the last term, with that carry.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_lo_q    <= '0;
+      acc_hi_q    <= '0;
+      acc_count_q <= '0;
+      acc_last_q  <= 1'b0;
+    end else begin
+      acc_lo_q <= (term_first ? '0 : {1'b0, acc_lo_q[ACC_LO_W-1:0]}) +
+          (term_add ? (ACC_LO_W + 1)'(term[ACC_LO_W-1:0]) : '0);
+      acc_hi_q <= (term_first ? '0 : acc_hi_q + ACC_HI_W'(acc_lo_q[ACC_LO_W])) +
+          (term_add ? ACC_HI_W'(term[TERM_W-1:ACC_LO_W]) : '0);
+      acc_count_q <= (term_first ? '0 : acc_count_q) + NCNT_W'(term_add);
+      acc_last_q <= nz_last_q[NZ_DEPTH-1];
+    end
+  end
+
+  // Training group of the packet whose training just completed
+  train_slots_t       group_slots_q;
+  logic               group_ctx_q;
+  dh_est_train_desc_t group_desc;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_slots_q <= '0;
+      group_ctx_q   <= 1'b0;
+    end else if (group_capture) begin
+      group_slots_q <= train_slots_d;
+      group_ctx_q   <= pkt_ctx_d;
+    end
+  end
+
+  always_comb begin
+    group_desc.slots       = group_slots_q;
+    group_desc.ctx         = group_ctx_q;
+    group_desc.noise_sum   = {acc_hi_q + ACC_HI_W'(acc_lo_q[ACC_LO_W]), acc_lo_q[ACC_LO_W-1:0]};
+    group_desc.noise_count = acc_count_q;
+  end
+
+  // Training queue
+  dh_est_train_desc_t [ TRAIN_DEPTH-1:0] train_mem_q;
+  logic               [ TRAIN_PTR_W-1:0] train_wptr_q;
+  logic               [ TRAIN_PTR_W-1:0] train_rptr_q;
+  logic               [TRAIN_FILL_W-1:0] train_fill_q;
+  logic                                  train_push;
+  logic                                  train_pop;
+
+  assign train_push = acc_last_q;
+  assign train_pop  = train_valid_o && train_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      train_wptr_q <= '0;
+      train_rptr_q <= '0;
+      train_fill_q <= '0;
+    end else begin
+      train_wptr_q <= train_wptr_q + TRAIN_PTR_W'(train_push);
+      train_rptr_q <= train_rptr_q + TRAIN_PTR_W'(train_pop);
+      train_fill_q <= train_fill_q + TRAIN_FILL_W'(train_push) - TRAIN_FILL_W'(train_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (train_push) begin
+      train_mem_q[train_wptr_q] <= group_desc;
+    end
+  end
+
+  assign train_valid_o = (train_fill_q != '0);
+  assign train_desc_o  = train_mem_q[train_rptr_q];
+
+  // Data queue, up to two entries a cycle (a symbol and the end of its packet) through a push register
+  logic              [            1:0] push_valid_q;
+  dh_est_data_desc_t [            1:0] push_desc_q;
+  dh_est_data_desc_t [ DATA_DEPTH-1:0] data_mem_q;
+  logic              [ DATA_PTR_W-1:0] data_wptr_q;
+  logic              [ DATA_PTR_W-1:0] data_rptr_q;
+  logic              [DATA_FILL_W-1:0] data_fill_q;
+  logic              [            1:0] push_count;
+  logic                                data_pop;
+  logic              [ DATA_PTR_W-1:0] data_wptr_next;
+
+  assign push_count = {1'b0, push_valid_q[0]} + {1'b0, push_valid_q[1]};
+  assign data_pop = data_valid_o && data_ready_i;
+  assign data_wptr_next = data_ptr_next(data_wptr_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_valid_q <= '0;
+      data_wptr_q  <= '0;
+      data_rptr_q  <= '0;
+      data_fill_q  <= '0;
+    end else begin
+      push_valid_q <= push_valid_d;
+      if (push_count == 2'd1) begin
+        data_wptr_q <= data_wptr_next;
+      end else if (push_count == 2'd2) begin
+        data_wptr_q <= data_ptr_next(data_wptr_next);
+      end
+      if (data_pop) begin
+        data_rptr_q <= data_ptr_next(data_rptr_q);
+      end
+      data_fill_q <= data_fill_q + DATA_FILL_W'(push_count) - DATA_FILL_W'(data_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    push_desc_q <= push_desc_d;
+    if (push_valid_q[0]) begin
+      data_mem_q[data_wptr_q] <= push_desc_q[0];
+      if (push_valid_q[1]) begin
+        data_mem_q[data_wptr_next] <= push_desc_q[1];
+      end
+    end else if (push_valid_q[1]) begin
+      data_mem_q[data_wptr_q] <= push_desc_q[1];
+    end
+  end
+
+  assign data_valid_o = (data_fill_q != '0);
+  assign data_desc_o  = data_mem_q[data_rptr_q];
+
+  // Events
+  dh_est_ingress_ev_t ev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ev_q <= '0;
+    end else begin
+      ev_q.tone_order <= accept && checking && !tone_ok;
+      ev_q.tlast      <= accept && checking && tlast_fault;
+      ev_q.bad_packet <= ev_bad;
+      ev_q.no_packet  <= ev_no_packet;
+      ev_q.dropped    <= ev_dropped;
+    end
+  end
+
+  assign ev_o = ev_q;
+
+  // Input handshake
+  `DH_ASSERT_STABLE(FftStable, s_fft_tvalid_i, s_fft_tready_o, {s_fft_tdata_i, s_fft_tuser_i,
+                                                                s_fft_tlast_i})
+  `DH_ASSERT(ReadyWithinSymbol, in_symbol_q |-> s_fft_tready_o)
+  `DH_ASSERT(IdleExpectsToneZero, !in_symbol_q |-> (expected_q == '0))
+  `DH_ASSERT_KNOWN(ReadyKnown, s_fft_tready_o)
+
+  // Slots and contexts
+  `DH_ASSERT(AllocOnlyFree, slot_alloc_o |-> slot_free_valid_i)
+  `DH_ASSERT(TakeOnlyFree, take |-> !ctx_busy_q[next_ctx_q])
+  `DH_ASSERT(ReleaseOnlyBusy, ctx_release_i |-> ctx_busy_q[ctx_release_id_i])
+  `DH_ASSERT(SelfFreeOnlyBusy, (self_free_q & ~ctx_busy_q) == '0)
+  `DH_ASSERT(SelfFreeNotReleased, ctx_release_i |-> !self_free_q[ctx_release_id_i])
+  `DH_ASSERT(PacketHoldsContext, (pkt_q inside {PKT_TRAIN, PKT_OPEN}) |-> ctx_busy_q[pkt_ctx_q])
+  `DH_ASSERT(TrainingIncomplete, (pkt_q == PKT_TRAIN) |-> (ltf_q < LTF_CNT_W'(N_LTF)))
+  `DH_ASSERT(HeldWhileBusy, ((ctx_busy_q != '0) || slots_in_use_i) |-> held_q)
+
+  // Queues
+  `DH_ASSERT(TrainQueueRoom,
+             train_push |-> (train_fill_q < TRAIN_FILL_W'(TRAIN_DEPTH)) || train_pop)
+  `DH_ASSERT(TrainGroupContextBusy, train_push |-> ctx_busy_q[group_ctx_q])
+  `DH_ASSERT(DataQueueRoom,
+             (32'(data_fill_q) + 32'(push_count)) <= (DATA_DEPTH + ((data_pop) ? 1 : 0)))
+  `DH_ASSERT(DataEntryContextBusy, push_valid_q[0] |-> ctx_busy_q[push_desc_q[0].ctx])
+  `DH_ASSERT(DataEndAfterSymbol, push_valid_q[1] |-> push_desc_q[1].last)
+  `DH_ASSERT_STABLE(TrainStable, train_valid_o, train_ready_i, train_desc_o)
+  `DH_ASSERT_STABLE(DataStable, data_valid_o, data_ready_i, data_desc_o)
+
+  `DH_COVER(WaitForContext, s_fft_tvalid_i && !in_symbol_q && opening && ctx_busy_q[next_ctx_q])
+  `DH_COVER(WaitForSlot, s_fft_tvalid_i && !in_symbol_q && needs_slot && !slot_free_valid_i)
+  `DH_COVER(SymbolAndEndPushed, push_valid_q == 2'b11)
+  `DH_COVER(CloseInSymbol, close_after)
+
+endmodule
