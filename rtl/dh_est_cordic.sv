@@ -1,0 +1,192 @@
+// Pipelined CORDIC for the phase tracking and the data rotation.
+// Each operation picks rotation (turn (x, y) by an angle) or vectoring (angle of (x, y)) and runs one
+// iteration per stage after a stage that folds the operand into the first quadrant range, so an operation
+// can enter in every cycle and leaves CORDIC_LAT cycles later with its tag. The datapath is IN_W + 2 bits
+// wide, enough for the CORDIC gain on a full-scale operand in any direction, so results are exact.
+`include "dh_assert.svh"
+
+module dh_est_cordic
+  import dh_est_pkg::ANGLE_W;
+  import dh_est_pkg::CORDIC_ITER;
+  import dh_est_pkg::CORDIC_LAT;
+  import dh_est_pkg::cordic_atan;
+#(
+    parameter  int unsigned IN_W  = 16,
+    parameter  int unsigned TAG_W = 1,
+    localparam int unsigned OUT_W = IN_W + 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Operation: rotation when in_vectoring_i is low, vectoring when high
+    input logic                      in_valid_i,
+    input logic                      in_vectoring_i,
+    input logic signed [   IN_W-1:0] in_x_i,
+    input logic signed [   IN_W-1:0] in_y_i,
+    input logic        [ANGLE_W-1:0] in_angle_i,
+    input logic        [  TAG_W-1:0] in_tag_i,
+
+    // Result: (x, y) of a rotation, angle of a vectoring
+    output logic                      out_valid_o,
+    output logic signed [  OUT_W-1:0] out_x_o,
+    output logic signed [  OUT_W-1:0] out_y_o,
+    output logic        [ANGLE_W-1:0] out_angle_o,
+    output logic        [  TAG_W-1:0] out_tag_o
+);
+
+  localparam int unsigned STAGES = CORDIC_ITER + 1;
+  localparam int unsigned QUARTER_SHIFT = ANGLE_W - 2;
+  localparam logic [ANGLE_W-1:0] EIGHTH = ANGLE_W'(1) << (ANGLE_W - 3);
+  localparam logic [ANGLE_W-1:0] HALF_TURN = ANGLE_W'(1) << (ANGLE_W - 1);
+
+  typedef logic signed [OUT_W-1:0] coord_t;
+
+  // Stage s holds the operand after s iterations
+  logic   [     STAGES-1:0]              valid_q;
+  logic   [CORDIC_ITER-1:0]              vectoring_q;
+  coord_t [     STAGES-1:0]              x_q;
+  coord_t [     STAGES-1:0]              y_q;
+  logic   [     STAGES-1:0][ANGLE_W-1:0] z_q;
+  logic   [     STAGES-1:0][  TAG_W-1:0] tag_q;
+
+  // Output stage
+  logic                                  out_valid_q;
+  coord_t                                out_x_q;
+  coord_t                                out_y_q;
+  logic   [    ANGLE_W-1:0]              out_angle_q;
+  logic   [      TAG_W-1:0]              out_tag_q;
+
+  // Quadrant fold
+  logic   [    ANGLE_W-1:0]              angle_round;
+  logic   [            1:0]              quadrant;
+  logic   [    ANGLE_W-1:0]              residual;
+  coord_t                                x_in;
+  coord_t                                y_in;
+  coord_t                                x_fold;
+  coord_t                                y_fold;
+  logic   [    ANGLE_W-1:0]              z_fold;
+
+  assign x_in = OUT_W'(in_x_i);
+  assign y_in = OUT_W'(in_y_i);
+
+  // The rotation angle is rounded to the nearest quarter turn, which the fold takes exactly; the rest
+  // lies in [-1/8, 1/8) of a turn. Vectoring takes the left half plane through the origin.
+  assign angle_round = in_angle_i + EIGHTH;
+  assign quadrant = angle_round[ANGLE_W-1:QUARTER_SHIFT];
+  assign residual = {
+    {(ANGLE_W - QUARTER_SHIFT + 1) {~angle_round[QUARTER_SHIFT-1]}}, angle_round[QUARTER_SHIFT-2:0]
+  };
+
+  always_comb begin
+    x_fold = x_in;
+    y_fold = y_in;
+    z_fold = '0;
+    if (in_vectoring_i) begin
+      if (in_x_i < 0) begin
+        x_fold = -x_in;
+        y_fold = -y_in;
+        z_fold = HALF_TURN;
+      end
+    end else begin
+      z_fold = residual;
+      unique case (quadrant)
+        2'd1: begin
+          x_fold = -y_in;
+          y_fold = x_in;
+        end
+        2'd2: begin
+          x_fold = -x_in;
+          y_fold = -y_in;
+        end
+        2'd3: begin
+          x_fold = y_in;
+          y_fold = -x_in;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Valid chain
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q     <= '0;
+      out_valid_q <= 1'b0;
+    end else begin
+      valid_q     <= {valid_q[STAGES-2:0], in_valid_i};
+      out_valid_q <= valid_q[STAGES-1];
+    end
+  end
+
+  // Fold stage
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      vectoring_q[0] <= in_vectoring_i;
+      x_q[0]         <= x_fold;
+      y_q[0]         <= y_fold;
+      z_q[0]         <= z_fold;
+      tag_q[0]       <= in_tag_i;
+    end
+  end
+
+  // Iterations
+  for (genvar i = 0; i < CORDIC_ITER; i++) begin : g_iter
+    localparam logic [ANGLE_W-1:0] ATAN = cordic_atan(i);
+
+    logic   counter_clockwise;
+    coord_t x_shift;
+    coord_t y_shift;
+
+    // Vectoring drives y to zero, rotation drives z to zero
+    assign counter_clockwise = vectoring_q[i] ? y_q[i][OUT_W-1] : !z_q[i][ANGLE_W-1];
+    assign x_shift = x_q[i] >>> i;
+    assign y_shift = y_q[i] >>> i;
+
+    if (i + 1 < CORDIC_ITER) begin : g_mode
+      always_ff @(posedge clk_i) begin
+        if (valid_q[i]) begin
+          vectoring_q[i+1] <= vectoring_q[i];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (valid_q[i]) begin
+        tag_q[i+1] <= tag_q[i];
+        if (counter_clockwise) begin
+          x_q[i+1] <= x_q[i] - y_shift;
+          y_q[i+1] <= y_q[i] + x_shift;
+          z_q[i+1] <= z_q[i] - ATAN;
+        end else begin
+          x_q[i+1] <= x_q[i] + y_shift;
+          y_q[i+1] <= y_q[i] - x_shift;
+          z_q[i+1] <= z_q[i] + ATAN;
+        end
+      end
+    end
+  end
+
+  // Output stage
+  always_ff @(posedge clk_i) begin
+    if (valid_q[STAGES-1]) begin
+      out_x_q     <= x_q[STAGES-1];
+      out_y_q     <= y_q[STAGES-1];
+      out_angle_q <= z_q[STAGES-1];
+      out_tag_q   <= tag_q[STAGES-1];
+    end
+  end
+
+  assign out_valid_o = out_valid_q;
+  assign out_x_o     = out_x_q;
+  assign out_y_o     = out_y_q;
+  assign out_angle_o = out_angle_q;
+  assign out_tag_o   = out_tag_q;
+
+  // Checks
+  `DH_ASSERT_KNOWN(InValidKnown, in_valid_i)
+  `DH_ASSERT_KNOWN(InOperandKnown, in_valid_i ? {in_vectoring_i, in_x_i, in_y_i, in_angle_i} : '0)
+  `DH_ASSERT(LatencyMatches, STAGES + 1 == CORDIC_LAT)
+  `DH_COVER(VectoringLeftHalf, in_valid_i && in_vectoring_i && in_x_i < 0)
+  `DH_COVER(RotationThirdQuadrant, in_valid_i && !in_vectoring_i && quadrant == 2'd2)
+
+endmodule
