@@ -244,7 +244,8 @@ module dh_est_ingress
   assign want_data = !user.first && !user.train && (pkt_open == PKT_OPEN);
   assign needs_slot = opening || want_train || want_data;
   assign start_ok = (!needs_slot || slot_free_valid_i) && (!opening || !ctx_busy_q[next_ctx_q]);
-  assign s_fft_tready_o = rst_ni && (in_symbol_q || start_ok);
+  // Without a beat offered the flags are not looked at, so TREADY stays known while TUSER is idle
+  assign s_fft_tready_o = rst_ni && (in_symbol_q || !s_fft_tvalid_i || start_ok);
 
   assign ends_packet = user.first || (user.train && (pkt_open == PKT_OPEN)) ||
       (!user.train && (pkt_open == PKT_TRAIN));
