@@ -2,6 +2,7 @@
 rtl/dh_pkg.sv
 rtl/dh_est_pkg.sv
 rtl/dh_est_reg_pkg.sv
+rtl/dh_est_channel_pkg.sv
 rtl/dh_reset_sync.sv
 rtl/dh_ram_sp.sv
 rtl/dh_ram_1r1w.sv
@@ -10,6 +11,13 @@ rtl/dh_est_cordic.sv
 rtl/dh_est_regs.sv
 rtl/dh_est_ingress.sv
 rtl/dh_est_slots.sv
+rtl/dh_est_channel_tmap.sv
+rtl/dh_est_channel_fifo.sv
+rtl/dh_est_channel_noise.sv
+rtl/dh_est_channel_recip.sv
+rtl/dh_est_channel_smooth.sv
+rtl/dh_est_channel_scale.sv
+rtl/dh_est_channel_pilots.sv
 rtl/dh_est_channel.sv
 rtl/dh_est_phase.sv
 rtl/dh_est_rotate.sv

@@ -1,0 +1,313 @@
+// Pilot references and the packet's slope constants.
+// Each pilot column's H is folded into g_m with the stream signs, and the reference is written when the
+// pilot's last column arrives. After the scan, one shared divider forms kbar, the squares of the pilot
+// offsets are summed into Q over one pilot per cycle, and the divider forms invQ = floor(2^(b + 17) / Q).
+`include "dh_assert.svh"
+
+module dh_est_channel_pilots
+  import dh_pkg::COL_W;
+  import dh_pkg::dh_iq_t;
+  import dh_est_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Pass
+    input logic             start_i,
+    input logic             ctx_i,
+    input logic [N_ANT-1:0] stream_signs_i,
+
+    // Pilot tones in scan order
+    input  logic                   record_i,
+    input  logic [    TONE_AW-1:0] record_tone_i,
+    output logic [PILOT_IDX_W-1:0] next_index_o,
+
+    // Columns of pilot tones
+    input logic                     column_valid_i,
+    input logic   [      COL_W-1:0] column_i,
+    input logic                     last_column_i,
+    input logic   [PILOT_IDX_W-1:0] column_index_i,
+    input logic   [    TONE_AW-1:0] column_tone_i,
+    input dh_iq_t [      N_ANT-1:0] h_i,
+
+    // Constants after the scan
+    input  logic             finish_i,
+    output dh_est_pilot_wr_t pilot_wr_o,
+    output dh_est_packet_t   packet_o
+);
+
+  localparam int unsigned SUM_W = TONE_AW + PILOT_IDX_W;
+  localparam int unsigned DIFF_W = TONE_AW + 1;
+  localparam int unsigned SQUARE_W = 2 * TONE_AW;
+  localparam int unsigned QUOTIENT_W = 20;
+  localparam int unsigned DIVIDEND_W = QSUM_W + 18;
+  localparam int unsigned DIVIDE_CYCLES = QUOTIENT_W / 2;
+  localparam int unsigned WAIT_W = $clog2(DIVIDE_CYCLES + 1);
+  // Difference, square and sum stages behind the pilot select
+  localparam int unsigned SQUARE_DRAIN = 3;
+  localparam int unsigned INV_SHIFT = 17;
+
+  typedef enum logic [2:0] {
+    PILOTS_IDLE,
+    PILOTS_KBAR,
+    PILOTS_SQUARES,
+    PILOTS_BITS,
+    PILOTS_INVERSE,
+    PILOTS_PACKET
+  } pilots_state_e;
+
+  typedef logic signed [GREF_W-1:0] gref_part_t;
+
+  // Pilot references
+  gref_part_t       [N_ANT-1:0][1:0] acc_q;
+  gref_part_t       [N_ANT-1:0][1:0] folded;
+  dh_est_pilot_wr_t                  pilot_wr_q;
+  logic                              negate;
+
+  assign negate = stream_signs_i[ANT_W'(column_i)];
+
+  always_comb begin
+    for (int unsigned r = 0; r < N_ANT; r++) begin
+      gref_part_t term_re;
+      gref_part_t term_im;
+      term_re = negate ? -GREF_W'(h_i[r].re) : GREF_W'(h_i[r].re);
+      term_im = negate ? -GREF_W'(h_i[r].im) : GREF_W'(h_i[r].im);
+      if (column_i == '0) begin
+        folded[r][0] = term_re;
+        folded[r][1] = term_im;
+      end else begin
+        folded[r][0] = acc_q[r][0] + term_re;
+        folded[r][1] = acc_q[r][1] + term_im;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (column_valid_i) begin
+      acc_q <= folded;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pilot_wr_q <= '0;
+    end else begin
+      pilot_wr_q.we <= column_valid_i && last_column_i;
+      if (column_valid_i && last_column_i) begin
+        pilot_wr_q.ctx   <= ctx_i;
+        pilot_wr_q.index <= column_index_i;
+        pilot_wr_q.tone  <= column_tone_i;
+        pilot_wr_q.gref  <= folded;
+      end
+    end
+  end
+
+  // Pilot tones, their count and sum
+  logic [PILOT_CNT_W-1:0]              count_q;
+  logic [      SUM_W-1:0]              tone_sum_q;
+  logic [ MAX_PILOTS-1:0][TONE_AW-1:0] tone_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q    <= '0;
+      tone_sum_q <= '0;
+    end else if (start_i) begin
+      count_q    <= '0;
+      tone_sum_q <= '0;
+    end else if (record_i) begin
+      count_q    <= count_q + 1'b1;
+      tone_sum_q <= tone_sum_q + SUM_W'(record_tone_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (record_i) begin
+      tone_q[count_q[PILOT_IDX_W-1:0]] <= record_tone_i;
+    end
+  end
+
+  assign next_index_o = count_q[PILOT_IDX_W-1:0];
+
+  // Constants
+  pilots_state_e                     state_q;
+  logic           [      WAIT_W-1:0] wait_q;
+  logic           [ PILOT_CNT_W-1:0] select_q;
+  logic           [SQUARE_DRAIN-1:0] square_valid_q;
+  logic signed    [      DIFF_W-1:0] diff_q;
+  logic           [    SQUARE_W-1:0] square_q;
+  logic           [      QSUM_W-1:0] q_sum_q;
+  logic           [     QBITS_W-1:0] bits_q;
+  logic           [      QSUM_W+1:0] q_sum3_q;
+  logic           [      KBAR_W-1:0] kbar_q;
+  logic           [      INVQ_W-1:0] inv_q_q;
+  logic                              q_zero_q;
+  logic                              ctx_q;
+  dh_est_packet_t                    packet_q;
+
+  logic                              divide_start;
+  logic           [  DIVIDEND_W-1:0] dividend;
+  logic           [      QSUM_W-1:0] divisor;
+  logic           [      QSUM_W+1:0] divisor3;
+  // Both quotients are below 2^19
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [  QUOTIENT_W-1:0] quotient;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [     QBITS_W-1:0] bit_length;
+  logic                              selecting;
+  logic                              dividing_inverse;
+
+  // Bit length of Q
+  always_comb begin
+    bit_length = '0;
+    for (int unsigned i = 0; i < QSUM_W; i++) begin
+      if (q_sum_q[i]) begin
+        bit_length = QBITS_W'(i + 1);
+      end
+    end
+  end
+
+  assign selecting = (state_q == PILOTS_SQUARES) && (select_q != count_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= PILOTS_IDLE;
+      wait_q         <= '0;
+      select_q       <= '0;
+      square_valid_q <= '0;
+      q_sum_q        <= '0;
+      bits_q         <= '0;
+      kbar_q         <= '0;
+      inv_q_q        <= '0;
+      q_zero_q       <= 1'b0;
+      ctx_q          <= 1'b0;
+      packet_q       <= '0;
+    end else begin
+      packet_q.valid <= 1'b0;
+      square_valid_q <= {square_valid_q[SQUARE_DRAIN-2:0], selecting};
+      if (square_valid_q[1]) begin
+        q_sum_q <= q_sum_q + QSUM_W'(square_q);
+      end
+      unique case (state_q)
+        PILOTS_IDLE: begin
+          if (finish_i) begin
+            ctx_q    <= ctx_i;
+            q_sum_q  <= '0;
+            select_q <= '0;
+            if (count_q == '0) begin
+              kbar_q   <= '0;
+              inv_q_q  <= '0;
+              bits_q   <= '0;
+              q_zero_q <= 1'b1;
+              state_q  <= PILOTS_PACKET;
+            end else begin
+              wait_q  <= WAIT_W'(DIVIDE_CYCLES - 1);
+              state_q <= PILOTS_KBAR;
+            end
+          end
+        end
+        PILOTS_KBAR: begin
+          if (wait_q == '0) begin
+            kbar_q  <= KBAR_W'(quotient);
+            state_q <= PILOTS_SQUARES;
+          end else begin
+            wait_q <= wait_q - 1'b1;
+          end
+        end
+        PILOTS_SQUARES: begin
+          if (selecting) begin
+            select_q <= select_q + 1'b1;
+          end else if (square_valid_q == '0) begin
+            state_q <= PILOTS_BITS;
+          end
+        end
+        PILOTS_BITS: begin
+          bits_q   <= bit_length;
+          q_sum3_q <= (QSUM_W + 2)'(q_sum_q) + (QSUM_W + 2)'({q_sum_q, 1'b0});
+          if (q_sum_q == '0) begin
+            inv_q_q  <= '0;
+            q_zero_q <= 1'b1;
+            state_q  <= PILOTS_PACKET;
+          end else begin
+            q_zero_q <= 1'b0;
+            state_q  <= PILOTS_INVERSE;
+            wait_q   <= WAIT_W'(DIVIDE_CYCLES);
+          end
+        end
+        PILOTS_INVERSE: begin
+          if (wait_q == '0) begin
+            inv_q_q <= INVQ_W'(quotient);
+            state_q <= PILOTS_PACKET;
+          end else begin
+            wait_q <= wait_q - 1'b1;
+          end
+        end
+        PILOTS_PACKET: begin
+          packet_q <= '{
+              valid: 1'b1,
+              ctx: ctx_q,
+              n_pilots: count_q,
+              kbar: kbar_q,
+              q_zero: q_zero_q,
+              inv_q: inv_q_q,
+              q_bits: bits_q
+          };
+          state_q <= PILOTS_IDLE;
+        end
+        default: state_q <= PILOTS_IDLE;
+      endcase
+    end
+  end
+
+  // Offsets and their squares
+  always_ff @(posedge clk_i) begin
+    diff_q   <= $signed({1'b0, tone_q[select_q[PILOT_IDX_W-1:0]]}) - $signed({1'b0, kbar_q});
+    square_q <= SQUARE_W'(diff_q * diff_q);
+  end
+
+  // Divider: kbar from the finish cycle, invQ from the cycle after PILOTS_BITS
+  assign divide_start = ((state_q == PILOTS_IDLE) && finish_i && (count_q != '0))
+      || ((state_q == PILOTS_INVERSE) && (wait_q == WAIT_W'(DIVIDE_CYCLES)));
+
+  always_comb begin
+    if (state_q == PILOTS_IDLE) begin
+      dividend = DIVIDEND_W'(tone_sum_q) + DIVIDEND_W'(count_q >> 1);
+      divisor  = QSUM_W'(count_q);
+      divisor3 = (QSUM_W + 2)'(count_q) * (QSUM_W + 2)'(3);
+    end else begin
+      dividend = DIVIDEND_W'(1) << ((QBITS_W + 1)'(bits_q) + (QBITS_W + 1)'(INV_SHIFT));
+      divisor  = q_sum_q;
+      divisor3 = q_sum3_q;
+    end
+  end
+
+  dh_divider #(
+      .DIVIDEND_W(DIVIDEND_W),
+      .DIVISOR_W (QSUM_W),
+      .QUOTIENT_W(QUOTIENT_W),
+      .AUX_W     (1)
+  ) u_divider (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (divide_start),
+      .dividend_i(dividend),
+      .divisor_i (divisor),
+      .divisor3_i(divisor3),
+      .aux_i     (state_q == PILOTS_INVERSE),
+      .quotient_o(quotient),
+      .aux_o     (dividing_inverse)
+  );
+
+  assign pilot_wr_o = pilot_wr_q;
+  assign packet_o   = packet_q;
+
+  `DH_ASSERT(KbarQuotient, ((state_q == PILOTS_KBAR) && (wait_q == '0)) |-> !dividing_inverse)
+  `DH_ASSERT(InverseQuotient, ((state_q == PILOTS_INVERSE) && (wait_q == '0)) |-> dividing_inverse)
+  `DH_ASSERT(PilotCountInRange, 32'(count_q) <= MAX_PILOTS)
+  `DH_ASSERT(RecordBelowLimit, record_i |-> (32'(count_q) < MAX_PILOTS))
+  `DH_ASSERT(FinishWhenIdle, finish_i |-> (state_q == PILOTS_IDLE))
+  `DH_ASSERT(NoRecordWhileBusy, record_i |-> (state_q == PILOTS_IDLE))
+  `DH_ASSERT(
+      InverseInRange,
+      (packet_q.valid && !packet_q.q_zero) |-> (packet_q.inv_q > (INVQ_W'(1) << (INVQ_W - 2))))
+
+endmodule
