@@ -168,37 +168,6 @@ module dh_est_ingress
   logic          [    N_SLOTS-1:0] release_d;
   logic                            held_d;
 
-  // Tone map copy: control state, reset to all null, so it sits in flops rather than a RAM
-  tone_info_t    [    N_TONES-1:0] tmap_q;
-  tone_info_t                      tmap_entry;
-  tone_info_t                      prefetch_q;
-  tone_info_t                      readback_q;
-
-  assign tmap_entry.noise = tmap_wr_i.entry.noise;
-  assign tmap_entry.kind  = tmap_wr_i.entry.kind;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tmap_q     <= '0;
-      prefetch_q <= '0;
-      readback_q <= '0;
-    end else begin
-      if (tmap_wr_i.we) begin
-        tmap_q[tmap_wr_i.index] <= tmap_entry;
-      end
-      // The entry of the next expected tone, with a write at this edge forwarded
-      if (tmap_wr_i.we && (tmap_wr_i.index == expected_d)) begin
-        prefetch_q <= tmap_entry;
-      end else begin
-        prefetch_q <= tmap_q[expected_d];
-      end
-      readback_q <= tmap_q[tmap_wr_i.index];
-    end
-  end
-
-  assign tmap_kind_o  = readback_q.kind;
-  assign tmap_noise_o = readback_q.noise;
-
   // Beat checks
   logic accept;
   logic first_beat;
@@ -217,6 +186,59 @@ module dh_est_ingress
   assign tlast_fault   = (s_fft_tlast_i != at_last_tone);
   assign checking      = first_beat || !malformed_q;
   assign malformed_now = !checking || !tone_ok || tlast_fault;
+
+  // Tone map copy: control state, reset to all null, so it sits in flops rather than a RAM
+  tone_info_t    [    N_TONES-1:0] tmap_q;
+  tone_info_t                      tmap_entry;
+  tone_info_t                      prefetch_q;
+  tone_info_t                      readback_q;
+
+  assign tmap_entry.noise = tmap_wr_i.entry.noise;
+  assign tmap_entry.kind  = tmap_wr_i.entry.kind;
+
+  // Entry of the next expected tone. Both candidates are read from flops, so the beat handshake only
+  // steers the last mux, and a write at this edge is forwarded.
+  logic       [TONE_AW-1:0] next_tone;
+  tone_info_t               entry_next;
+  tone_info_t               entry_zero;
+  tone_info_t               prefetch_d;
+
+  assign next_tone = expected_q + 1'b1;
+
+  always_comb begin
+    entry_next = tmap_q[next_tone];
+    entry_zero = tmap_q[0];
+    prefetch_d = prefetch_q;
+    if (tmap_wr_i.we && (tmap_wr_i.index == next_tone)) begin
+      entry_next = tmap_entry;
+    end
+    if (tmap_wr_i.we && (tmap_wr_i.index == '0)) begin
+      entry_zero = tmap_entry;
+    end
+    if (tmap_wr_i.we && (tmap_wr_i.index == expected_q)) begin
+      prefetch_d = tmap_entry;
+    end
+    if (accept) begin
+      prefetch_d = s_fft_tlast_i ? entry_zero : entry_next;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tmap_q     <= '0;
+      prefetch_q <= '0;
+      readback_q <= '0;
+    end else begin
+      if (tmap_wr_i.we) begin
+        tmap_q[tmap_wr_i.index] <= tmap_entry;
+      end
+      prefetch_q <= prefetch_d;
+      readback_q <= tmap_q[tmap_wr_i.index];
+    end
+  end
+
+  assign tmap_kind_o  = readback_q.kind;
+  assign tmap_noise_o = readback_q.noise;
 
   // Packet close: before a first beat at the same edge, or after the symbol in progress
   logic close_before;
@@ -720,7 +742,7 @@ module dh_est_ingress
   assign data_valid_o = (data_fill_q != '0);
   assign data_desc_o  = data_mem_q[data_rptr_q];
 
-  // Events
+  // Events, one fault a beat: a beat out of order reports TONE_ORDER even if its TLAST is wrong too
   dh_est_ingress_ev_t ev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -728,7 +750,7 @@ module dh_est_ingress
       ev_q <= '0;
     end else begin
       ev_q.tone_order <= accept && checking && !tone_ok;
-      ev_q.tlast      <= accept && checking && tlast_fault;
+      ev_q.tlast      <= accept && checking && tone_ok && tlast_fault;
       ev_q.bad_packet <= ev_bad;
       ev_q.no_packet  <= ev_no_packet;
       ev_q.dropped    <= ev_dropped;

@@ -292,7 +292,9 @@ module dh_est_regs
     tmap_wr_o.entry.kind  = dh_est_kind_e'(kind_write);
   end
 
-  assign close_o = write_ok && (paddr_i == REG_CMD) && pwdata_i[0];
+  // CMD is always legal. Decoding it apart from the shared legality term keeps the path from tmap_busy_i
+  // to the refusal out of the close, which reaches s_fft_tready_o.
+  assign close_o = write_access && (paddr_i == REG_CMD) && pwdata_i[0];
 
   // Sticky status, an event at the edge of a clear keeps its bit set
   always_comb begin
