@@ -20,5 +20,6 @@ rtl/dh_est_channel_scale.sv
 rtl/dh_est_channel_pilots.sv
 rtl/dh_est_channel.sv
 rtl/dh_est_phase.sv
+rtl/dh_est_rotate_out.sv
 rtl/dh_est_rotate.sv
 rtl/dh_est_top.sv
