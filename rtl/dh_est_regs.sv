@@ -77,36 +77,36 @@ module dh_est_regs
   end
 
   // Registers
-  logic [           CTRL_W-1:0]             ctrl_q;
-  logic [                  3:0][ TAP_W-1:0] taps_q;
-  logic [           NVAR_W-1:0]             noise_var_q;
-  logic [       MAX_PILOTS-1:0]             pilot_signs_q;
-  logic [POLARITY_OFFSET_W-1:0]             polarity_offset_q;
-  logic [            N_ANT-1:0]             stream_signs_q;
-  logic [     GAIN_SHIFT_W-1:0]             phase_shift_q;
-  logic [     GAIN_SHIFT_W-1:0]             slope_shift_q;
-  logic [        TIMEOUT_W-1:0]             commit_timeout_q;
-  logic [          TONE_AW-1:0]             tmap_index_q;
-  logic [     DATA_COUNT_W-1:0]             data_count_q;
-  logic [      PILOT_CNT_W-1:0]             pilot_count_q;
-  logic [         STATUS_W-1:0]             status_q;
-  logic [         STATUS_W-1:0]             status_d;
-  logic [         STATUS_W-1:0]             events;
-  logic [         STATUS_W-1:0]             irq_enable_q;
-  logic [       N_COUNTERS-1:0][DATA_W-1:0] counter_q;
-  logic [       N_COUNTERS-1:0][       1:0] counter_inc;
-  logic [           NVAR_W-1:0]             last_noise_q;
-  logic [          ANGLE_W-1:0]             last_phase_q;
-  logic [          ANGLE_W-1:0]             last_slope_q;
+  logic [           CTRL_W-1:0]            ctrl_q;
+  logic [                  3:0][TAP_W-1:0] taps_q;
+  logic [           NVAR_W-1:0]            noise_var_q;
+  logic [       MAX_PILOTS-1:0]            pilot_signs_q;
+  logic [POLARITY_OFFSET_W-1:0]            polarity_offset_q;
+  logic [            N_ANT-1:0]            stream_signs_q;
+  logic [     GAIN_SHIFT_W-1:0]            phase_shift_q;
+  logic [     GAIN_SHIFT_W-1:0]            slope_shift_q;
+  logic [        TIMEOUT_W-1:0]            commit_timeout_q;
+  logic [          TONE_AW-1:0]            tmap_index_q;
+  logic [     DATA_COUNT_W-1:0]            data_count_q;
+  logic [      PILOT_CNT_W-1:0]            pilot_count_q;
+  logic [         STATUS_W-1:0]            status_q;
+  logic [         STATUS_W-1:0]            status_d;
+  logic [         STATUS_W-1:0]            events;
+  logic [         STATUS_W-1:0]            irq_enable_q;
+  logic [       N_COUNTERS-1:0][CNT_W-1:0] counter_q;
+  logic [       N_COUNTERS-1:0][      1:0] counter_inc;
+  logic [           NVAR_W-1:0]            last_noise_q;
+  logic [          ANGLE_W-1:0]            last_phase_q;
+  logic [          ANGLE_W-1:0]            last_slope_q;
 
   // Access decode
-  logic                                     access;
-  logic                                     write_access;
-  logic                                     mapped;
-  logic                                     writable;
-  logic                                     legal;
-  logic                                     write_ok;
-  logic [           DATA_W-1:0]             read_data;
+  logic                                    access;
+  logic                                    write_access;
+  logic                                    mapped;
+  logic                                    writable;
+  logic                                    legal;
+  logic                                    write_ok;
+  logic [           DATA_W-1:0]            read_data;
 
   // The synchronized reset releases on a clock edge, so the completer is ready from the first cycle after it
   assign pready_o     = rst_ni;
@@ -209,14 +209,14 @@ module dh_est_regs
         writable  = 1'b1;
         read_data = DATA_W'(irq_enable_q);
       end
-      REG_CNT_SETS:        read_data = counter_q[CNT_SETS];
-      REG_CNT_SYMBOLS:     read_data = counter_q[CNT_SYMBOLS];
-      REG_CNT_DROPPED:     read_data = counter_q[CNT_DROPPED];
-      REG_CNT_BAD_PACKETS: read_data = counter_q[CNT_BAD_PACKETS];
-      REG_CNT_TIMEOUTS:    read_data = counter_q[CNT_TIMEOUTS];
-      REG_CNT_NO_TRAINED:  read_data = counter_q[CNT_NO_TRAINED];
-      REG_CNT_SATURATION:  read_data = counter_q[CNT_SATURATION];
-      REG_CNT_NO_PILOT:    read_data = counter_q[CNT_NO_PILOT];
+      REG_CNT_SETS:        read_data = DATA_W'(counter_q[CNT_SETS]);
+      REG_CNT_SYMBOLS:     read_data = DATA_W'(counter_q[CNT_SYMBOLS]);
+      REG_CNT_DROPPED:     read_data = DATA_W'(counter_q[CNT_DROPPED]);
+      REG_CNT_BAD_PACKETS: read_data = DATA_W'(counter_q[CNT_BAD_PACKETS]);
+      REG_CNT_TIMEOUTS:    read_data = DATA_W'(counter_q[CNT_TIMEOUTS]);
+      REG_CNT_NO_TRAINED:  read_data = DATA_W'(counter_q[CNT_NO_TRAINED]);
+      REG_CNT_SATURATION:  read_data = DATA_W'(counter_q[CNT_SATURATION]);
+      REG_CNT_NO_PILOT:    read_data = DATA_W'(counter_q[CNT_NO_PILOT]);
       REG_LAST_NOISE:      read_data = DATA_W'(last_noise_q);
       REG_LAST_PHASE:      read_data = DATA_W'(last_phase_q);
       REG_LAST_SLOPE:      read_data = DATA_W'(last_slope_q);
@@ -347,7 +347,7 @@ module dh_est_regs
     end else begin
       for (int unsigned c = 0; c < N_COUNTERS; c++) begin
         if (counter_inc[c] != '0) begin
-          counter_q[c] <= counter_q[c] + DATA_W'(counter_inc[c]);
+          counter_q[c] <= counter_q[c] + CNT_W'(counter_inc[c]);
         end
       end
     end
