@@ -90,6 +90,20 @@ int dh_est_dpi_chan_pop(svBitVecVal *tdata, int *tuser, int *tlast, int *packet)
   return 1;
 }
 
+int dh_est_dpi_chan_peek(int *tuser, int *tlast, int *packet) {
+  dh_est_chan_beat_t beat;
+  if (!dh_est_model_chan_peek(&beat)) {
+    *tuser = 0;
+    *tlast = 0;
+    *packet = -1;
+    return 0;
+  }
+  *tuser = (int)((uint32_t)beat.tone | ((uint32_t)beat.col << 12) | ((uint32_t)beat.nvar << 15));
+  *tlast = beat.last;
+  *packet = beat.packet;
+  return 1;
+}
+
 int dh_est_dpi_chan_tlast_allowed(void) { return dh_est_model_chan_tlast_allowed(); }
 
 int dh_est_dpi_y_pending(void) { return dh_est_model_y_pending(); }
@@ -105,6 +119,22 @@ int dh_est_dpi_y_pop(svBitVecVal *tdata, int *tuser, int *tlast, int *packet, in
     return 0;
   }
   pack_samples(tdata, beat.y);
+  *tuser = (int)((uint32_t)beat.tone | ((uint32_t)beat.tag << 12));
+  *tlast = beat.last;
+  *packet = beat.packet;
+  *symbol = beat.symbol;
+  return 1;
+}
+
+int dh_est_dpi_y_peek(int *tuser, int *tlast, int *packet, int *symbol) {
+  dh_est_y_beat_t beat;
+  if (!dh_est_model_y_peek(&beat)) {
+    *tuser = 0;
+    *tlast = 0;
+    *packet = -1;
+    *symbol = -1;
+    return 0;
+  }
   *tuser = (int)((uint32_t)beat.tone | ((uint32_t)beat.tag << 12));
   *tlast = beat.last;
   *packet = beat.packet;

@@ -73,6 +73,13 @@ package dh_est_dpi_pkg;
     output int packet
   );
 
+  // Next expected beat without taking it; returns 0 when none is expected
+  import "DPI-C" function int dh_est_dpi_chan_peek(
+    output int tuser,
+    output int tlast,
+    output int packet
+  );
+
   // 1 when the next expected m_chan beat may be offered: not a TLAST beat, or the previous packet's
   // vectors have all been accepted
   import "DPI-C" function int dh_est_dpi_chan_tlast_allowed();
@@ -81,6 +88,13 @@ package dh_est_dpi_pkg;
 
   import "DPI-C" function int dh_est_dpi_y_pop(
     output bit [SAMPLES_W-1:0] tdata,
+    output int tuser,
+    output int tlast,
+    output int packet,
+    output int symbol
+  );
+
+  import "DPI-C" function int dh_est_dpi_y_peek(
     output int tuser,
     output int tlast,
     output int packet,

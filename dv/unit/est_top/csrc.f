@@ -1,0 +1,3 @@
+dv/cmodel/dh_est_model.c
+dv/cmodel/dh_est_dpi.c
+dv/unit/est_top/est_top_gen.c

@@ -1,0 +1,668 @@
+// Tests of tb_est_top, one task each, chosen by +test=NAME
+
+task automatic report_measurements();
+  $display("MEASURE s_fft stall cycles %0d, m_chan gaps while ready %0d, m_y gaps within a symbol %0d", fft_stalls,
+           chan_gaps, y_gaps);
+  $display("MEASURE channel latency max %0d (target %0d), m_y latency max %0d (target %0d), gap between symbols max %0d (target %0d)",
+           chan_latency_max, CHAN_LATENCY_MAX, y_latency_max, Y_LATENCY_MAX, y_symbol_gap_max, Y_SYMBOL_GAP_MAX);
+  if (chan_gaps != 0) fail($sformatf("m_chan idle for %0d cycles within sets while ready", chan_gaps));
+  if (y_gaps != 0) fail($sformatf("m_y idle for %0d cycles within symbols while ready", y_gaps));
+  if (chan_latency_max > CHAN_LATENCY_MAX) fail("channel latency above its target");
+  if (y_latency_max > Y_LATENCY_MAX) fail("m_y latency above its target");
+  if (y_symbol_gap_max > Y_SYMBOL_GAP_MAX) fail("m_y gap between symbols above its target");
+  if (chan_latency_max < 0 || y_latency_max < 0) fail("no latency was measured");
+endtask
+
+// Packets of the generator's current map, each with its own tag
+int next_tag = 0;
+task automatic packets(input int count, input int n_data, input int modulation, input int channel = CHAN_TAPS,
+                       input real snr_db = 30.0, input real phase_step = 0.0, input real slope_step = 0.0,
+                       input real walk = 0.0);
+  for (int p = 0; p < count; p++) begin
+    est_gen_packet(tag_of(next_tag), n_data, modulation, channel, snr_db, 0.5, phase_step, slope_step, walk);
+    next_tag++;
+  end
+endtask
+
+task automatic raw_training(input int tag, input int source);
+  for (int n = 0; n < N_LTF; n++)
+    est_gen_symbol(FLAG_TRAIN | (n == 0 ? FLAG_FIRST : 0), tag, source, FAULT_NONE, 0);
+endtask
+
+task automatic test_smoke();
+  traffic_knobs(10, READY_RANDOM, 70, READY_RANDOM, 70);
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  packets(2, 4, MOD_QPSK);
+  drain();
+  check_status();
+endtask
+
+task automatic test_modulations();
+  traffic_knobs(20, READY_RANDOM, 60, READY_BURSTS, 50);
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  for (int mod = MOD_BPSK; mod <= MOD_1024QAM; mod++) packets(1, 5, mod, CHAN_TAPS, 25.0 + 2 * mod);
+  drain();
+  check_status();
+endtask
+
+// Smoothing off, then every tap length, and a filter whose own tap is zero
+task automatic test_smoothing();
+  int settings[8][2] = '{
+      '{'h19, 'h01020304},
+      '{'h1D, 'h00000001},
+      '{'h1D, 'h00000101},
+      '{'h1D, 'h00010203},
+      '{'h1D, 'h01020304},
+      '{'h1D, 'hFFFFFFFF},
+      '{'h1D, 'h01000000},
+      '{'h1D, 'h00FF0001}
+  };
+  traffic_knobs(10, READY_RANDOM, 80, READY_RANDOM, 80);
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  foreach (settings[i]) begin
+    configure(settings[i][0], settings[i][1], 0, (default_stream_signs() << 16) | 4, 'h0202, 'h0100);
+    packets(1, 2, MOD_16QAM, CHAN_TAPS);
+    wait_input_done();
+  end
+  drain();
+  check_status();
+endtask
+
+// Data on the band edges and beside DC, then sparse training so that some windows hold no trained tone
+task automatic test_band_edges();
+  traffic_knobs(5, READY_RANDOM, 80, READY_RANDOM, 80);
+  default_config();
+  setup_map(MAP_EDGES, TRAIN_ALL, 0, -1);
+  packets(1, 3, MOD_64QAM, CHAN_TAPS);
+  drain();
+  setup_map(MAP_EDGES, TRAIN_SPARSE, 0, -1);
+  packets(1, 2, MOD_QPSK, CHAN_TAPS);
+  wait_input_done();
+  configure('h19, 'h01020304, 0, (default_stream_signs() << 16) | 4, 'h0202, 'h0100);
+  packets(1, 2, MOD_QPSK, CHAN_TAPS);
+  drain();
+  check_status();
+endtask
+
+// Every second tone trained, with smoothing on and off
+task automatic test_training_2x();
+  traffic_knobs(10, READY_RANDOM, 70, READY_RANDOM, 70);
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_SECOND, 1, -1);
+  packets(1, 3, MOD_16QAM, CHAN_TAPS);
+  wait_input_done();
+  configure('h19, 'h01020304, 0, (default_stream_signs() << 16) | 4, 'h0202, 'h0100);
+  packets(1, 3, MOD_16QAM, CHAN_TAPS);
+  wait_input_done();
+  configure('h1D, 'h00000102, 0, (default_stream_signs() << 16) | 4, 'h0202, 'h0100);
+  packets(1, 3, MOD_16QAM, CHAN_TAPS);
+  drain();
+  check_status();
+endtask
+
+// Noise variance from the register (no noise tone, or NOISE_REG), measured, and saturated
+task automatic test_noise();
+  traffic_knobs(0, READY_RANDOM, 90, READY_RANDOM, 90);
+  configure('h1D, 'h01020304, 0, (default_stream_signs() << 16) | 4, 'h0202, 'h1234);
+  setup_map(MAP_STANDARD, TRAIN_ALL, 0, -1);
+  packets(1, 2, MOD_QPSK, CHAN_FLAT, 20.0);
+  drain();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  configure('h1F, 'h01020304, 0, (default_stream_signs() << 16) | 4, 'h0202, 'hFEDC);
+  packets(1, 2, MOD_QPSK, CHAN_FLAT, 20.0);
+  wait_input_done();
+  configure('h1D, 'h01020304, 0, (default_stream_signs() << 16) | 4, 'h0202, 'h0100);
+  packets(1, 2, MOD_QPSK, CHAN_FLAT, 5.0);
+  packets(1, 2, MOD_QPSK, CHAN_FLAT, 40.0);
+  raw_training(tag_of(90), RAW_EXTREME);
+  est_gen_symbol(0, tag_of(90), RAW_RANDOM, FAULT_NONE, 0);
+  drain();
+  check_status();
+endtask
+
+// No pilot in the map, then pilots whose window holds no trained tone
+task automatic test_zero_pilots();
+  traffic_knobs(10, READY_RANDOM, 80, READY_RANDOM, 80);
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, 0);
+  packets(1, 4, MOD_16QAM, CHAN_TAPS, 30.0, 5.0);
+  drain();
+  void'(est_gen_tmap(MAP_STANDARD, TRAIN_ALL, 1, -1));
+  for (int k = 0; k < N_TONES; k++)
+    if ((est_gen_tmap_entry(k) & 3) == 2) void'(est_gen_set_tmap_entry(k, 2));
+  program_tmap();
+  configure('h19, 'h01020304, 0, (default_stream_signs() << 16) | 4, 'h0202, 'h0100);
+  packets(1, 3, MOD_16QAM, CHAN_TAPS);
+  drain();
+  check_status();
+endtask
+
+// Long packets with a carrier ramp, a growing slope and phase noise; the loop's options changed per packet
+task automatic test_long_ramp();
+  int n_data = (N_TONES >= 1024) ? 40 : 300;
+  traffic_knobs(5, READY_RANDOM, 90, READY_BURSTS, 70);
+  configure('h1D, 'h01020304, 'h00A5, (default_stream_signs() << 16) | 17, 'h0302, 'h0100);
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  packets(1, n_data, MOD_16QAM, CHAN_TAPS, 30.0, 10.0, 0.018, 1.0);
+  wait_input_done();
+  configure('h11, 'h01020304, 'h0003, (default_stream_signs() << 16) | 0, 'h0000, 'h0100);
+  packets(1, n_data / 4, MOD_QPSK, CHAN_FLAT, 30.0, -7.0, 0.0, 1.0);
+  wait_input_done();
+  configure('h0D, 'h01020304, 'h0000, (default_stream_signs() << 16) | 126, 'h1717, 'h0100);
+  packets(1, n_data / 4, MOD_64QAM, CHAN_TAPS, 35.0, 3.0, -0.01, 0.5);
+  drain();
+  check_status();
+endtask
+
+// Back-to-back packets with every output ready: throughput and latency against their targets
+task automatic test_back_to_back();
+  traffic_knobs(0, READY_HIGH, 100, READY_HIGH, 100);
+  measure = 1'b1;
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  packets(N_TONES >= 1024 ? 3 : 6, N_TONES >= 1024 ? 4 : 8, MOD_256QAM, CHAN_TAPS, 35.0, 2.0);
+  drain();
+  check_status();
+endtask
+
+// Input at the detector's symbol rate and both outputs at its pace: the input never stalls
+task automatic test_detector_pace();
+  int period;
+  traffic_knobs(0, READY_PACED, 100, READY_PACED, 100);
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  period = (N_ANT == 8 ? 16 : 8) * N_TONES;
+  fft_symbol_period = period;
+  packets(N_TONES >= 1024 ? 3 : 8, N_TONES >= 1024 ? 3 : 10, MOD_16QAM, CHAN_TAPS, 30.0, 1.0);
+  drain(8_000_000);
+  $display("MEASURE s_fft stall cycles at the detector's pace %0d (target 0)", fft_stalls);
+  check("s_fft stall cycles at the detector's pace", fft_stalls, 0);
+  check_status();
+endtask
+
+// Three packets in flight while m_y is held back: a first-symbol beat waits for a context
+task automatic test_three_in_flight();
+  traffic_knobs(0, READY_RANDOM, 50, READY_BURSTS, 3);
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  for (int p = 0; p < 6; p++) packets(1, 1 + p % 3, MOD_QPSK, CHAN_FLAT);
+  drain(4_000_000);
+  $display("MEASURE s_fft stall cycles %0d", fft_stalls);
+  check("the input stalled at least once", fft_stalls > 0, 1);
+  check_status();
+endtask
+
+// Packets without data symbols, first, between and last
+task automatic test_no_data_packet();
+  traffic_knobs(10, READY_RANDOM, 70, READY_RANDOM, 70);
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  packets(1, 0, MOD_QPSK);
+  packets(1, 3, MOD_QPSK);
+  packets(2, 0, MOD_QPSK);
+  packets(1, 2, MOD_QPSK);
+  packets(1, 0, MOD_QPSK);
+  wait_input_done();
+  repeat (20) @(posedge clk);
+  write_reg(REG_CMD, 1);
+  drain();
+  check_status();
+endtask
+
+// Tone order faults on data and training symbols, and a first beat that is not tone 0
+task automatic test_err_tone_order();
+  traffic_knobs(10, READY_RANDOM, 70, READY_RANDOM, 70);
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  packets(1, 2, MOD_QPSK);
+  est_gen_symbol(0, 0, RAW_RANDOM, FAULT_TONE_ORDER, N_TONES / 3);
+  est_gen_symbol(0, 0, RAW_RANDOM, FAULT_NONE, 0);
+  est_gen_symbol(0, 0, RAW_RANDOM, FAULT_TONE_ORDER, N_TONES - 1);
+  est_gen_symbol(0, 0, RAW_RANDOM, FAULT_FIRST_TONE, 0);
+  est_gen_symbol(0, 0, RAW_RANDOM, FAULT_NONE, 0);
+  // A training symbol out of order makes its packet bad
+  est_gen_symbol(FLAG_TRAIN | FLAG_FIRST, tag_of(40), RAW_RANDOM, FAULT_NONE, 0);
+  est_gen_symbol(FLAG_TRAIN, tag_of(40), RAW_RANDOM, FAULT_TONE_ORDER, 7);
+  for (int n = 2; n < N_LTF; n++) est_gen_symbol(FLAG_TRAIN, tag_of(40), RAW_RANDOM, FAULT_NONE, 0);
+  est_gen_symbol(0, tag_of(40), RAW_RANDOM, FAULT_NONE, 0);
+  // The first training symbol out of order
+  est_gen_symbol(FLAG_TRAIN | FLAG_FIRST, tag_of(41), RAW_RANDOM, FAULT_FIRST_TONE, 0);
+  est_gen_symbol(0, tag_of(41), RAW_RANDOM, FAULT_NONE, 0);
+  packets(1, 2, MOD_QPSK);
+  drain();
+  check_status();
+endtask
+
+// Early and missing TLAST on data and training symbols
+task automatic test_err_tlast();
+  traffic_knobs(10, READY_RANDOM, 70, READY_RANDOM, 70);
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  packets(1, 1, MOD_QPSK);
+  est_gen_symbol(0, 0, RAW_RANDOM, FAULT_TLAST_EARLY, N_TONES / 2);
+  est_gen_symbol(0, 0, RAW_RANDOM, FAULT_TLAST_EARLY, 0);
+  est_gen_symbol(0, 0, RAW_RANDOM, FAULT_NONE, 0);
+  est_gen_symbol(0, 0, RAW_RANDOM, FAULT_TLAST_MISSING, 0);
+  est_gen_symbol(0, 0, RAW_RANDOM, FAULT_TLAST_MISSING, 5);
+  est_gen_symbol(0, 0, RAW_RANDOM, FAULT_TLAST_EARLY, N_TONES - 2);
+  est_gen_symbol(0, 0, RAW_RANDOM, FAULT_NONE, 0);
+  est_gen_symbol(FLAG_TRAIN | FLAG_FIRST, tag_of(50), RAW_RANDOM, FAULT_TLAST_EARLY, 3);
+  for (int n = 1; n < N_LTF; n++) est_gen_symbol(FLAG_TRAIN, tag_of(50), RAW_RANDOM, FAULT_NONE, 0);
+  est_gen_symbol(0, tag_of(50), RAW_RANDOM, FAULT_NONE, 0);
+  est_gen_symbol(FLAG_TRAIN | FLAG_FIRST, tag_of(51), RAW_RANDOM, FAULT_NONE, 0);
+  for (int n = 1; n < N_LTF; n++)
+    est_gen_symbol(FLAG_TRAIN, tag_of(51), RAW_RANDOM, (n == N_LTF - 1) ? FAULT_TLAST_MISSING : FAULT_NONE, 2);
+  est_gen_symbol(0, tag_of(51), RAW_RANDOM, FAULT_NONE, 0);
+  packets(1, 2, MOD_QPSK);
+  drain();
+  check_status();
+endtask
+
+// Too few and too many training symbols
+task automatic test_err_training_count();
+  traffic_knobs(10, READY_RANDOM, 70, READY_RANDOM, 70);
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  for (int n = 0; n < N_LTF - 1; n++)
+    est_gen_symbol(FLAG_TRAIN | (n == 0 ? FLAG_FIRST : 0), tag_of(60), RAW_RANDOM, FAULT_NONE, 0);
+  est_gen_symbol(0, tag_of(60), RAW_RANDOM, FAULT_NONE, 0);
+  est_gen_symbol(0, tag_of(60), RAW_RANDOM, FAULT_NONE, 0);
+  packets(1, 2, MOD_QPSK);
+  est_gen_symbol(FLAG_TRAIN, 0, RAW_RANDOM, FAULT_NONE, 0);
+  est_gen_symbol(0, 0, RAW_RANDOM, FAULT_NONE, 0);
+  est_gen_symbol(FLAG_TRAIN, 0, RAW_RANDOM, FAULT_NONE, 0);
+  raw_training(tag_of(61), RAW_RANDOM);
+  est_gen_symbol(FLAG_TRAIN, tag_of(61), RAW_RANDOM, FAULT_NONE, 0);
+  packets(1, 1, MOD_QPSK);
+  drain();
+  check_status();
+endtask
+
+// A first-symbol flag on a data symbol, and symbols with no packet open
+task automatic test_err_flags();
+  traffic_knobs(10, READY_RANDOM, 70, READY_RANDOM, 70);
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  est_gen_symbol(0, 0, RAW_RANDOM, FAULT_NONE, 0);
+  est_gen_symbol(FLAG_TRAIN, 0, RAW_RANDOM, FAULT_NONE, 0);
+  packets(1, 2, MOD_QPSK);
+  est_gen_symbol(FLAG_FIRST, tag_of(70), RAW_RANDOM, FAULT_NONE, 0);
+  est_gen_symbol(0, 0, RAW_RANDOM, FAULT_NONE, 0);
+  est_gen_symbol(FLAG_TRAIN, 0, RAW_RANDOM, FAULT_NONE, 0);
+  est_gen_symbol(0, 0, RAW_RANDOM, FAULT_TLAST_EARLY, 9);
+  packets(1, 2, MOD_QPSK);
+  drain();
+  check_status();
+endtask
+
+// Tone map writes while a packet is held are refused and leave TMAP_INDEX; after the traffic they are taken
+task automatic test_tmap_held();
+  logic [31:0] index;
+  traffic_knobs(0, READY_RANDOM, 80, READY_RANDOM, 20);
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  write_reg(REG_TMAP_INDEX, 5);
+  packets(1, 6, MOD_QPSK);
+  while (fft_beats < N_TONES / 2) @(posedge clk);
+  expect_write(REG_TMAP_DATA, 1, 1'b1);
+  expect_read(REG_TMAP_INDEX, 5);
+  while (fft_beats < N_LTF * N_TONES + N_TONES) @(posedge clk);
+  expect_write(REG_TMAP_DATA, 'h5, 1'b1);
+  wait_input_done();
+  expect_write(REG_TMAP_DATA, 'h5, 1'b1);
+  expect_read(REG_TMAP_INDEX, 5);
+  drain();
+  expect_write(REG_TMAP_DATA, 'h5, 1'b1);
+  write_reg(REG_CMD, 1);
+  repeat (50) @(posedge clk);
+  expect_write(REG_TMAP_DATA, est_gen_tmap_entry(5), 1'b0);
+  expect_read(REG_TMAP_INDEX, 6);
+  packets(1, 1, MOD_QPSK);
+  drain();
+  check_status();
+endtask
+
+// Register writes during a packet apply from the next packet's first beat
+task automatic test_reg_snapshot();
+  int start;
+  traffic_knobs(10, READY_RANDOM, 70, READY_RANDOM, 70);
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  packets(1, 3, MOD_16QAM, CHAN_TAPS, 30.0, 4.0, 0.01);
+  start = fft_beats;
+  while (fft_beats < start + 3) @(posedge clk);
+  configure('h02, 'h00000003, 'h0009, (32'h1 << 16) | 60, 'h0501, 'h0777);
+  wait_input_done();
+  packets(1, 3, MOD_16QAM, CHAN_TAPS, 30.0, 4.0, 0.01);
+  start = fft_beats;
+  while (fft_beats < start + N_LTF * N_TONES + 5) @(posedge clk);
+  configure('h1D, 'h01020304, 0, (default_stream_signs() << 16) | 4, 'h0202, 'h0100);
+  wait_input_done();
+  packets(1, 2, MOD_16QAM, CHAN_TAPS);
+  drain();
+  check_status();
+endtask
+
+// Commit timing: never (time-out), on the last edge of the window, one edge late, tied high, random pulses
+task automatic test_commit_timeout();
+  traffic_knobs(5, READY_RANDOM, 80, READY_RANDOM, 80);
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  commit_mode = COMMIT_NEVER;
+  packets(2, 2, MOD_QPSK);
+  drain();
+  write_reg(REG_COMMIT_TIMEOUT, 40);
+  packets(2, 2, MOD_QPSK);
+  drain();
+  commit_mode = COMMIT_PULSE;
+  commit_min = 40;
+  commit_max = 40;
+  packets(2, 2, MOD_QPSK);
+  drain();
+  commit_min = 41;
+  commit_max = 41;
+  packets(2, 2, MOD_QPSK);
+  drain();
+  commit_min = 1;
+  commit_max = 1;
+  packets(2, 2, MOD_QPSK);
+  drain();
+  commit_mode = COMMIT_RANDOM;
+  packets(3, 2, MOD_QPSK);
+  drain();
+  check_status();
+endtask
+
+task automatic test_commit_tied();
+  traffic_knobs(5, READY_RANDOM, 80, READY_RANDOM, 80);
+  commit_mode = COMMIT_TIED;
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  packets(3, 3, MOD_QPSK);
+  drain();
+  check_status();
+endtask
+
+// CMD.CLOSE with no symbol in progress, within a data symbol, and with no packet open
+task automatic test_close();
+  int start;
+  traffic_knobs(0, READY_RANDOM, 80, READY_RANDOM, 80);
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  packets(1, 2, MOD_QPSK);
+  wait_input_done();
+  write_reg(REG_CMD, 1);
+  est_gen_symbol(0, 0, RAW_RANDOM, FAULT_NONE, 0);
+  wait_input_done();
+  write_reg(REG_CMD, 1);
+  packets(1, 2, MOD_QPSK);
+  est_gen_symbol(0, 0, RAW_RANDOM, FAULT_NONE, 0);
+  est_gen_symbol(0, 0, RAW_RANDOM, FAULT_NONE, 0);
+  start = fft_beats;
+  while (fft_beats < start + (N_LTF + 2) * N_TONES + 5) @(posedge clk);
+  check("a symbol is in progress at the close", dh_est_dpi_in_symbol(), 1);
+  write_reg(REG_CMD, 1);
+  drain();
+  check_status();
+endtask
+
+// CMD.CLOSE while the open packet is still in training
+task automatic test_close_in_training();
+  int start;
+  traffic_knobs(0, READY_RANDOM, 80, READY_RANDOM, 80);
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  packets(1, 2, MOD_QPSK);
+  start = fft_beats;
+  fft_enable = 1'b0;
+  est_gen_clear();
+  raw_training(tag_of(80), RAW_RANDOM);
+  fft_enable = 1'b1;
+  while (fft_beats < start + N_TONES + 3) @(posedge clk);
+  pause_input();
+  check("the packet is in training at the close", dh_est_dpi_packets(), 0);
+  write_reg(REG_CMD, 1);
+  fft_enable = 1'b1;
+  wait_input_done();
+  packets(1, 2, MOD_QPSK);
+  drain();
+  check_status();
+endtask
+
+// Reset of the estimator in training, with data waiting, then an APB access and a beat in the first cycle
+task automatic test_reset();
+  int start;
+  traffic_knobs(5, READY_RANDOM, 60, READY_RANDOM, 30);
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  packets(2, 4, MOD_QPSK);
+  start = fft_beats;
+  while (fft_beats < start + N_TONES + N_TONES / 2) @(posedge clk);
+  reset_pulse();
+  pause_input();
+  default_config();
+  program_tmap();
+  fft_enable = 1'b1;
+  while (dh_est_dpi_y_pending() == 0 && est_gen_pending() > 0) @(posedge clk);
+  repeat (est_gen_random(40)) @(posedge clk);
+  reset_pulse(5);
+  pause_input();
+  default_config();
+  program_tmap();
+  fft_enable = 1'b1;
+  drain();
+  check_status();
+
+  // Access phase and a first-symbol beat in the first cycle after reset
+  fft_enable = 1'b0;
+  est_gen_clear();
+  packets(1, 2, MOD_QPSK);
+  @(negedge clk);
+  rst_n = 1'b0;
+  repeat (3) @(negedge clk);
+  rst_n = 1'b1;
+  @(posedge clk);
+  psel <= 1'b1;
+  penable <= 1'b0;
+  pwrite <= 1'b0;
+  paddr <= REG_ID;
+  fft_enable = 1'b1;
+  @(posedge clk);
+  penable <= 1'b1;
+  @(posedge clk);
+  check("pready in the first cycle after reset", pready, 1);
+  check("s_fft_tready in the first cycle after reset", s_fft_tready, 1);
+  check("ID read in the first cycle after reset", prdata, ID_VALUE);
+  psel <= 1'b0;
+  penable <= 1'b0;
+  @(posedge clk);
+  wait_input_done();
+  drain();
+  check_status();
+
+  // The tone map is null again, so the packet above sent nothing; program it and run one more
+  check("no m_chan beat from a null map", dh_est_dpi_chan_pending(), 0);
+  default_config();
+  program_tmap();
+  packets(1, 2, MOD_QPSK);
+  drain();
+  check_status();
+endtask
+
+// Reset values, legality, read-only and unmapped addresses, W1C and the interrupt
+task automatic test_registers();
+  logic [31:0] data;
+  expect_read(REG_ID, ID_VALUE);
+  expect_read(REG_VERSION, VERSION_VALUE);
+  expect_read(REG_BUILD, N_ANT | (N_SLOTS << 8) | (N_TONES << 16));
+  expect_read(REG_CTRL, 'h1D);
+  expect_read(REG_CMD, 0);
+  expect_read(REG_TAPS, 'h01020304);
+  expect_read(REG_NOISE_VAR, 'h100);
+  expect_read(REG_PILOT_SIGNS, 0);
+  expect_read(REG_PILOT_CFG, (default_stream_signs() << 16) | 4);
+  expect_read(REG_LOOP_GAIN, 'h0202);
+  expect_read(REG_COMMIT_TIMEOUT, 256);
+  expect_read(REG_TMAP_INDEX, 0);
+  expect_read(REG_TMAP_DATA, 0);
+  expect_read(REG_TMAP_COUNT, 0);
+  expect_read(REG_STATUS, 0);
+  expect_read(REG_IRQ_ENABLE, 0);
+  for (int a = REG_CNT_SETS; a <= REG_LAST_SLOPE; a += 4) expect_read(a, 0);
+
+  // Fields, widths and legality
+  expect_write(REG_CTRL, 'hFFFF_FFE2, 1'b0);
+  expect_read(REG_CTRL, 'h02);
+  expect_write(REG_TAPS, 0, 1'b1);
+  expect_read(REG_TAPS, 'h01020304);
+  expect_write(REG_TAPS, 'h0100_0000, 1'b0);
+  expect_write(REG_NOISE_VAR, 'hABCD_1234, 1'b0);
+  expect_read(REG_NOISE_VAR, 'h1234);
+  expect_write(REG_PILOT_SIGNS, 'h1234_5678, 1'b0);
+  expect_read(REG_PILOT_SIGNS, 'h5678);
+  expect_write(REG_PILOT_CFG, 'h00FF_007F, 1'b1);
+  expect_write(REG_PILOT_CFG, 'hFFFF_FF7E, 1'b0);
+  expect_read(REG_PILOT_CFG, ((32'h1 << N_ANT) - 1) << 16 | 'h7E);
+  expect_write(REG_LOOP_GAIN, 'h0018, 1'b1);
+  expect_write(REG_LOOP_GAIN, 'h1800, 1'b1);
+  expect_write(REG_LOOP_GAIN, 'hFFFF_1717, 1'b0);
+  expect_read(REG_LOOP_GAIN, 'h1717);
+  expect_write(REG_COMMIT_TIMEOUT, 0, 1'b1);
+  expect_write(REG_COMMIT_TIMEOUT, 'h1_0000, 1'b1);
+  expect_write(REG_COMMIT_TIMEOUT, 'h1_0001, 1'b0);
+  expect_read(REG_COMMIT_TIMEOUT, 1);
+  write_reg(REG_COMMIT_TIMEOUT, 256);
+  expect_write(REG_IRQ_ENABLE, 'hFFFF_FFFF, 1'b0);
+  expect_read(REG_IRQ_ENABLE, 'h1FF);
+
+  // Read-only and unmapped addresses
+  foreach (STATUS_REGS[i]) if (STATUS_REGS[i] != REG_STATUS && STATUS_REGS[i] != REG_TMAP_INDEX)
+    expect_write(STATUS_REGS[i], 'h55, 1'b1);
+  expect_write(REG_ID, 0, 1'b1);
+  expect_write(REG_VERSION, 0, 1'b1);
+  expect_write(REG_BUILD, 0, 1'b1);
+  expect_write(REG_CMD, 0, 1'b0);
+  expect_read('h06C, 0, 1'b1);
+  expect_read('hFFC, 0, 1'b1);
+  expect_write('h06C, 1, 1'b1);
+  expect_write('h800, 1, 1'b1);
+  expect_read(REG_ID, ID_VALUE);
+
+  // Tone map window: legality, increment and wrap, the pilot limit
+  expect_write(REG_TMAP_INDEX, N_TONES, 1'b1);
+  expect_write(REG_TMAP_INDEX, N_TONES - 1, 1'b0);
+  expect_write(REG_TMAP_DATA, 'h03, 1'b1);
+  expect_write(REG_TMAP_DATA, 'h0C, 1'b1);
+  expect_read(REG_TMAP_INDEX, N_TONES - 1);
+  expect_write(REG_TMAP_DATA, 'hFFFF_FFF5, 1'b0);
+  expect_read(REG_TMAP_INDEX, 0);
+  write_reg(REG_TMAP_INDEX, N_TONES - 1);
+  expect_read(REG_TMAP_DATA, 'h15);
+  expect_read(REG_TMAP_INDEX, N_TONES - 1);
+  write_reg(REG_TMAP_INDEX, 0);
+  for (int m = 0; m < MAX_PILOTS; m++) expect_write(REG_TMAP_DATA, 'h06, 1'b0);
+  expect_write(REG_TMAP_DATA, 'h06, 1'b1);
+  expect_write(REG_TMAP_DATA, 'h01, 1'b0);
+  expect_read(REG_TMAP_COUNT, (MAX_PILOTS << 16) | 2);
+  write_reg(REG_TMAP_INDEX, 3);
+  expect_write(REG_TMAP_DATA, 'h02, 1'b0);
+  write_reg(REG_TMAP_INDEX, 3);
+  expect_write(REG_TMAP_DATA, 'h00, 1'b0);
+  write_reg(REG_TMAP_INDEX, MAX_PILOTS + 1);
+  expect_write(REG_TMAP_DATA, 'h12, 1'b0);
+  expect_read(REG_TMAP_COUNT, (MAX_PILOTS << 16) | 2);
+
+  // Events, W1C and irq_o: a data symbol with no packet open, a training symbol with none
+  expect_write(REG_IRQ_ENABLE, 0, 1'b0);
+  est_gen_symbol(0, 0, RAW_RANDOM, FAULT_NONE, 0);
+  est_gen_symbol(FLAG_TRAIN, 0, RAW_RANDOM, FAULT_TONE_ORDER, 2);
+  drain();
+  expect_read(REG_STATUS, 'h09);
+  check("irq_o with no enable", irq, 0);
+  write_reg(REG_IRQ_ENABLE, 'h08);
+  @(posedge clk);
+  check("irq_o enabled", irq, 1);
+  expect_write(REG_STATUS, 'h01, 1'b0);
+  expect_read(REG_STATUS, 'h08);
+  @(posedge clk);
+  check("irq_o after clearing another bit", irq, 1);
+  expect_write(REG_STATUS, 'hFFFF_FFF8, 1'b0);
+  expect_read(REG_STATUS, 0);
+  @(posedge clk);
+  check("irq_o after clearing", irq, 0);
+  expect_read(REG_CNT_DROPPED, 2);
+  check_status();
+endtask
+
+// Purely random samples: random maps, taps and settings, saturation, and random faults
+task automatic test_random_corner();
+  traffic_knobs(15, READY_RANDOM, 60, READY_RANDOM, 60);
+  commit_mode = COMMIT_RANDOM;
+  for (int round = 0; round < 4; round++) begin
+    int ctrl = est_gen_random(32);
+    int taps = est_gen_random(256) | (est_gen_random(256) << 8) | (est_gen_random(256) << 16) |
+               (est_gen_random(256) << 24);
+    if (taps == 0) taps = 1;
+    configure(ctrl, taps, est_gen_random(65536), (est_gen_random(256) << 16) | est_gen_random(127),
+              est_gen_random(24) | (est_gen_random(24) << 8), est_gen_random(65536));
+    setup_map(round == 0 ? MAP_EDGES : MAP_RANDOM, est_gen_random(3), est_gen_random(2), est_gen_random(17));
+    for (int p = 0; p < 3; p++) begin
+      raw_training(tag_of(100 + round * 4 + p), (p == 1) ? RAW_EXTREME : RAW_RANDOM);
+      for (int n = 0; n < 3; n++) begin
+        int fault = (est_gen_random(6) == 0) ? 1 + est_gen_random(4) : FAULT_NONE;
+        est_gen_symbol(0, 0, (n == 1) ? RAW_EXTREME : RAW_RANDOM, fault, est_gen_random(N_TONES));
+      end
+    end
+    if (round == 1) begin
+      packets(1, 2, MOD_256QAM, CHAN_PER_TONE, 10.0);
+      est_gen_symbol(FLAG_TRAIN, 0, RAW_ZERO, FAULT_NONE, 0);
+    end
+    drain();
+  end
+  check_status();
+endtask
+
+// Full-size map of the default build
+task automatic test_full_size();
+  traffic_knobs(5, READY_RANDOM, 80, READY_RANDOM, 80);
+  configure('h1D, 'h01020304, 'h5A5A, (default_stream_signs() << 16) | 9, 'h0202, 'h0100);
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  packets(2, 3, MOD_256QAM, CHAN_TAPS, 35.0, 10.0, 0.003, 1.0);
+  drain();
+  check_status();
+endtask
+
+task automatic run_test(input string name);
+  case (name)
+    "smoke": test_smoke();
+    "modulations": test_modulations();
+    "smoothing": test_smoothing();
+    "band_edges": test_band_edges();
+    "training_2x": test_training_2x();
+    "noise": test_noise();
+    "zero_pilots": test_zero_pilots();
+    "long_ramp": test_long_ramp();
+    "back_to_back": test_back_to_back();
+    "detector_pace": test_detector_pace();
+    "three_in_flight": test_three_in_flight();
+    "no_data_packet": test_no_data_packet();
+    "err_tone_order": test_err_tone_order();
+    "err_tlast": test_err_tlast();
+    "err_training_count": test_err_training_count();
+    "err_flags": test_err_flags();
+    "tmap_held": test_tmap_held();
+    "reg_snapshot": test_reg_snapshot();
+    "commit_timeout": test_commit_timeout();
+    "commit_tied": test_commit_tied();
+    "close": test_close();
+    "close_in_training": test_close_in_training();
+    "reset": test_reset();
+    "registers": test_registers();
+    "random_corner": test_random_corner();
+    "full_size": test_full_size();
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask
