@@ -263,6 +263,7 @@ module tb_est_top;
   bit chan_in_set = 1'b0;
   bit y_in_symbol = 1'b0;
   int y_last_beat_at = -1;
+  int y_last_packet = -1;
   int y_head_symbol = -1;
   int y_head_released_at = -1;
   int y_prev_symbol_queued_at = 0;
@@ -343,14 +344,20 @@ module tb_est_top;
       start = symbol_queued_at.exists(symbol) ? symbol_queued_at[symbol] : cycle;
       if (y_head_symbol == symbol && y_head_released_at > start) start = y_head_released_at;
       if (cycle - start > y_latency_max) y_latency_max = cycle - start;
-      if (y_last_beat_at >= 0 && symbol_queued_at.exists(symbol) &&
+      if (y_last_beat_at >= 0 && y_last_packet == packet && symbol_queued_at.exists(symbol) &&
           symbol_queued_at[symbol] + Y_LATENCY_MAX < y_last_beat_at &&
           cycle - y_last_beat_at - 1 > y_symbol_gap_max)
+      begin
         y_symbol_gap_max = cycle - y_last_beat_at - 1;
+        if (measure) $display("NOTE m_y gap of %0d cycles before symbol %0d (cycle %0d)", y_symbol_gap_max, symbol, cycle);
+      end
       symbol_queued_at.delete(symbol);
     end
     y_in_symbol = !last[0];
-    if (last[0]) y_last_beat_at = cycle;
+    if (last[0]) begin
+      y_last_beat_at = cycle;
+      y_last_packet = packet;
+    end
   endtask
 
   task automatic fft_beat();
@@ -417,7 +424,12 @@ module tb_est_top;
       // Gaps while ready
       if (m_y_tready && !m_y_tvalid && y_in_symbol) y_gaps++;
       if (m_chan_tready && !m_chan_tvalid && chan_in_set && dh_est_dpi_chan_peek(user, last, packet) && !last)
+      begin
         chan_gaps++;
+        if (measure && chan_gaps <= 5)
+          $display("NOTE m_chan idle while ready before tone %0d column %0d of set %0d (cycle %0d)", user & 'hFFF,
+                   (user >> 12) & 7, packet, cycle);
+      end
       if (s_fft_tvalid && !s_fft_tready) fft_stalls++;
 
       if (m_y_tvalid && m_y_tready) begin
@@ -621,7 +633,10 @@ module tb_est_top;
     status = rdata;
     void'(dh_est_dpi_apb(0, 32'(REG_IRQ_ENABLE), 0, rdata));
     enable = rdata;
-    foreach (STATUS_REGS[i]) read_reg(STATUS_REGS[i], data);
+    foreach (STATUS_REGS[i]) begin
+      read_reg(STATUS_REGS[i], data);
+      $display("register 0x%03h = 0x%08h", STATUS_REGS[i], data);
+    end
     check("irq_o", irq, |(status & enable));
   endtask
 
