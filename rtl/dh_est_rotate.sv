@@ -50,6 +50,7 @@ module dh_est_rotate
 );
 
   localparam int unsigned OUT_DEPTH = 32;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH) + 1;
   localparam int unsigned COS_IN_W = 16;
   localparam int unsigned COS_OUT_W = COS_IN_W + 2;
   localparam int unsigned COS_W = IQ_W + 1;
@@ -116,7 +117,12 @@ module dh_est_rotate
   logic                                             last_read;
   logic                                             marker_done;
   logic                                             credit_ok;
-  logic                                             out_empty;
+  logic            [OUT_COUNT_W-1:0]                out_count;
+  logic                                             out_pop;
+  logic                                             pend_valid_q;
+  logic                                             pend_ctx_q;
+  logic            [OUT_COUNT_W-1:0]                pend_count_q;
+  logic                                             pend_done;
   logic                                             ctx_release_q;
   logic                                             ctx_release_id_q;
   logic            [    N_SLOTS-1:0]                slot_release_q;
@@ -205,7 +211,7 @@ module dh_est_rotate
   assign load = rot_valid_i && !cur_valid_q;
   assign issue = cur_valid_q && !cur_marker_q && credit_ok;
   assign last_read = issue && ({1'b0, addr_q} == cur_n_data_q - 1'b1);
-  assign marker_done = cur_valid_q && cur_marker_q && released[cur_ctx_q] && out_empty;
+  assign marker_done = cur_valid_q && cur_marker_q && !pend_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -219,9 +225,32 @@ module dh_est_rotate
       end else if (last_read || marker_done) begin
         cur_valid_q <= 1'b0;
       end
-      ctx_release_q <= marker_done;
-      if (marker_done) begin
-        ctx_release_id_q <= cur_ctx_q;
+      ctx_release_q <= pend_done;
+      if (pend_done) begin
+        ctx_release_id_q <= pend_ctx_q;
+      end
+    end
+  end
+
+  // An end marker waits here for its packet's beats still in flight, which are exactly those issued before
+  // it, so the next packet's reads can go ahead meanwhile
+  assign pend_done = pend_valid_q && (pend_count_q == '0) && released[pend_ctx_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_valid_q <= 1'b0;
+      pend_ctx_q   <= 1'b0;
+      pend_count_q <= '0;
+    end else if (marker_done) begin
+      pend_valid_q <= 1'b1;
+      pend_ctx_q   <= cur_ctx_q;
+      pend_count_q <= out_count - OUT_COUNT_W'(out_pop);
+    end else begin
+      if (pend_done) begin
+        pend_valid_q <= 1'b0;
+      end
+      if (pend_valid_q && out_pop) begin
+        pend_count_q <= pend_count_q - 1'b1;
       end
     end
   end
@@ -406,7 +435,8 @@ module dh_est_rotate
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .credit_ok_o  (credit_ok),
-      .empty_o      (out_empty),
+      .count_o      (out_count),
+      .pop_o        (out_pop),
       .issue_i      (issue),
       .in_valid_i   (e_valid_q),
       .in_data_i    (e_beat_q.samples),
@@ -433,7 +463,8 @@ module dh_est_rotate
   `DH_ASSERT(SetSentWhileWaiting, set_sent_i |-> set_state_q[set_sent_ctx_i] == SET_WAIT)
   `DH_ASSERT(OneCommitWindow, !(set_state_q[0] == SET_COMMIT && set_state_q[1] == SET_COMMIT))
   `DH_ASSERT(TimeoutLegal, set_sent_i |-> commit_timeout_i != '0)
-  `DH_ASSERT(ReleaseAfterLastBeat, ctx_release_q |-> out_empty)
+  `DH_ASSERT(NoPopBeyondPacket, pend_valid_q && out_pop |-> pend_count_q != '0)
+  `DH_ASSERT(MarkerWithNothingIssued, marker_done |-> !issue)
   `DH_ASSERT(NoTakeOfHeldContext, ctx_take_i && cur_valid_q |-> ctx_take_id_i != cur_ctx_q)
   `DH_ASSERT(
       CosineFits,

@@ -14,10 +14,11 @@ module dh_est_rotate_out
     input logic clk_i,
     input logic rst_ni,
 
-    // Credits: a slot read takes one
+    // Credits: a slot read takes one, a beat accepted on m_y returns it
     output logic credit_ok_o,
-    output logic empty_o,
-    input  logic issue_i,
+    output logic [$clog2(OUT_DEPTH):0] count_o,
+    output logic pop_o,
+    input logic issue_i,
 
     // Rotated beats, in issue order
     input logic                 in_valid_i,
@@ -77,7 +78,8 @@ module dh_est_rotate_out
 
   // Credits
   assign credit_ok_o = (count_q < COUNT_W'(OUT_DEPTH));
-  assign empty_o     = (count_q == '0);
+  assign count_o     = count_q;
+  assign pop_o       = pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
