@@ -148,6 +148,8 @@ int dh_est_dpi_busy(void) { return dh_est_model_busy(); }
 
 int dh_est_dpi_in_symbol(void) { return dh_est_model_in_symbol(); }
 
+int dh_est_dpi_next_ctx_busy(void) { return dh_est_model_next_ctx_busy(); }
+
 int dh_est_dpi_packets(void) { return dh_est_model_packets(); }
 
 int dh_est_dpi_packet_info(int index, int *ctx, int *tag, int *n_pilots, int *kbar, int *q_zero, int *inv_q,

@@ -109,6 +109,9 @@ package dh_est_dpi_pkg;
 
   import "DPI-C" function int dh_est_dpi_in_symbol();
 
+  // 1 while the context that the next packet would take is held
+  import "DPI-C" function int dh_est_dpi_next_ctx_busy();
+
   // Per packet and per data symbol
   import "DPI-C" function int dh_est_dpi_packets();
 

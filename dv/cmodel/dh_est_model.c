@@ -973,6 +973,8 @@ int dh_est_model_busy(void) {
 
 int dh_est_model_in_symbol(void) { return m.in_symbol; }
 
+int dh_est_model_next_ctx_busy(void) { return m.ctx[m.next_ctx].busy; }
+
 int dh_est_model_packets(void) { return m.n_packets; }
 
 const dh_est_packet_info_t *dh_est_model_packet_info(int index) {

@@ -178,6 +178,7 @@ int dh_est_model_y_pop(dh_est_y_beat_t *beat);
 int dh_est_model_y_released(void);
 
 int dh_est_model_busy(void);
+int dh_est_model_next_ctx_busy(void); /* the context that the next packet would take is held */
 int dh_est_model_in_symbol(void);
 
 int dh_est_model_packets(void);

@@ -190,8 +190,9 @@ task automatic test_three_in_flight();
   setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
   for (int p = 0; p < 6; p++) packets(1, 1 + p % 3, MOD_QPSK, CHAN_FLAT);
   drain(4_000_000);
-  $display("MEASURE s_fft stall cycles %0d", fft_stalls);
-  check("the input stalled at least once", fft_stalls > 0, 1);
+  $display("MEASURE s_fft stall cycles %0d, of them %0d on a first-symbol beat waiting for a context", fft_stalls,
+           ctx_waits);
+  check("a first-symbol beat waited for a context", ctx_waits > 0, 1);
   check_status();
 endtask
 
@@ -483,6 +484,23 @@ task automatic test_reset();
   drain();
   check_status();
 
+  // An APB write cut by reset in its access phase is abandoned
+  fork
+    begin
+      logic [31:0] rdata;
+      logic err;
+      apb(1'b1, REG_NOISE_VAR, 'h4321, rdata, err);
+    end
+  join_none
+  @(posedge clk);
+  @(negedge clk);
+  rst_n = 1'b0;
+  repeat (3) @(negedge clk);
+  rst_n = 1'b1;
+  repeat (3) @(posedge clk);
+  commit_timeout_reg = 256;
+  expect_read(REG_NOISE_VAR, 'h100);
+
   // The tone map is null again, so the packet above sent nothing; program it and run one more
   check("no m_chan beat from a null map", dh_est_dpi_chan_pending(), 0);
   default_config();
@@ -635,6 +653,59 @@ task automatic test_full_size();
   check_status();
 endtask
 
+// A register write, then a tone map write, at the edge that accepts a first-symbol beat
+task automatic same_edge_write(input logic [ADDR_W-1:0] addr, input logic [31:0] value, input bit refused);
+  bit [SAMPLES_W-1:0] data;
+  int user;
+  int last;
+  fft_manual = 1'b1;
+  void'(est_gen_next(data, user, last));
+  psel <= 1'b1;
+  penable <= 1'b0;
+  pwrite <= 1'b1;
+  paddr <= addr;
+  pwdata <= value;
+  @(posedge clk);
+  penable <= 1'b1;
+  s_fft_tvalid <= 1'b1;
+  s_fft_tdata <= data;
+  s_fft_tuser <= user[FFT_USER_W-1:0];
+  s_fft_tlast <= last[0];
+  @(posedge clk);
+  check("first-symbol beat accepted at the write's edge", s_fft_tready, 1);
+  check("write completes at the beat's edge", pready, 1);
+  check("PSLVERR of the write at the beat's edge", pslverr, refused);
+  psel <= 1'b0;
+  penable <= 1'b0;
+  s_fft_tvalid <= 1'b0;
+  #0.2;
+  fft_manual = 1'b0;
+endtask
+
+task automatic test_same_edge();
+  traffic_knobs(0, READY_RANDOM, 80, READY_RANDOM, 80);
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  packets(1, 2, MOD_16QAM, CHAN_TAPS, 30.0, 3.0);
+  same_edge_write(REG_CTRL, 'h11, 1'b0);
+  drain();
+  packets(1, 2, MOD_16QAM, CHAN_TAPS, 30.0, 3.0);
+  same_edge_write(REG_TAPS, 'h00000001, 1'b0);
+  drain();
+  packets(1, 2, MOD_16QAM, CHAN_TAPS, 30.0, 3.0);
+  same_edge_write(REG_PILOT_CFG, 'h00030000 | 77, 1'b0);
+  drain();
+  write_reg(REG_CMD, 1);
+  repeat (50) @(posedge clk);
+  write_reg(REG_TMAP_INDEX, 9);
+  packets(1, 2, MOD_16QAM, CHAN_TAPS, 30.0, 3.0);
+  same_edge_write(REG_TMAP_DATA, 'h01, 1'b1);
+  expect_read(REG_TMAP_INDEX, 9);
+  packets(1, 1, MOD_16QAM, CHAN_TAPS, 30.0, 3.0);
+  drain();
+  check_status();
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke": test_smoke();
@@ -661,6 +732,7 @@ task automatic run_test(input string name);
     "close_in_training": test_close_in_training();
     "reset": test_reset();
     "registers": test_registers();
+    "same_edge": test_same_edge();
     "random_corner": test_random_corner();
     "full_size": test_full_size();
     default: fail($sformatf("unknown test %s", name));

@@ -169,6 +169,7 @@ module tb_est_top;
 
   // A pause request takes effect at the end of the symbol being driven
   bit fft_pause = 1'b0;
+  bit fft_manual = 1'b0;
   bit driven_in_symbol = 1'b0;
 
   always @(posedge clk) begin : fft_driver
@@ -177,7 +178,7 @@ module tb_est_top;
     int last;
     bit gap;
     if (s_fft_tvalid && s_fft_tready) driven_in_symbol = !s_fft_tlast;
-    if (!s_fft_tvalid || s_fft_tready) begin
+    if (!fft_manual && (!s_fft_tvalid || s_fft_tready)) begin
       if (fft_pause && !driven_in_symbol) begin
         fft_enable = 1'b0;
         fft_pause  = 1'b0;
@@ -264,6 +265,7 @@ module tb_est_top;
   bit y_in_symbol = 1'b0;
   int y_last_beat_at = -1;
   int y_last_packet = -1;
+  int y_long_gaps = 0;
   int y_head_symbol = -1;
   int y_head_released_at = -1;
   int y_prev_symbol_queued_at = 0;
@@ -327,6 +329,7 @@ module tb_est_top;
     int packet;
     int symbol;
     int start;
+    int gap;
     if (!released) fail("m_y beat accepted before its packet's set was committed or timed out");
     if (!dh_est_dpi_y_pop(data, user, last, packet, symbol)) begin
       fail($sformatf("unexpected m_y beat tone %0d tag 0x%0h", m_y_tuser[11:0], m_y_tuser[27:12]));
@@ -345,11 +348,12 @@ module tb_est_top;
       if (y_head_symbol == symbol && y_head_released_at > start) start = y_head_released_at;
       if (cycle - start > y_latency_max) y_latency_max = cycle - start;
       if (y_last_beat_at >= 0 && y_last_packet == packet && symbol_queued_at.exists(symbol) &&
-          symbol_queued_at[symbol] + Y_LATENCY_MAX < y_last_beat_at &&
-          cycle - y_last_beat_at - 1 > y_symbol_gap_max)
-      begin
-        y_symbol_gap_max = cycle - y_last_beat_at - 1;
-        if (measure) $display("NOTE m_y gap of %0d cycles before symbol %0d (cycle %0d)", y_symbol_gap_max, symbol, cycle);
+          symbol_queued_at[symbol] + Y_LATENCY_MAX < y_last_beat_at) begin
+        gap = cycle - y_last_beat_at - 1;
+        if (gap > y_symbol_gap_max) y_symbol_gap_max = gap;
+        if (measure && gap > Y_SYMBOL_GAP_MAX && y_long_gaps++ < 5)
+          $display("NOTE m_y idle for %0d cycles before symbol %0d, queued at cycle %0d (cycle %0d)", gap, symbol,
+                   symbol_queued_at[symbol], cycle);
       end
       symbol_queued_at.delete(symbol);
     end
@@ -430,7 +434,10 @@ module tb_est_top;
           $display("NOTE m_chan idle while ready before tone %0d column %0d of set %0d (cycle %0d)", user & 'hFFF,
                    (user >> 12) & 7, packet, cycle);
       end
-      if (s_fft_tvalid && !s_fft_tready) fft_stalls++;
+      if (s_fft_tvalid && !s_fft_tready) begin
+        fft_stalls++;
+        if (!fft_in_symbol && s_fft_tuser[12] && s_fft_tuser[13] && dh_est_dpi_next_ctx_busy()) ctx_waits++;
+      end
 
       if (m_y_tvalid && m_y_tready) begin
         check_y_beat(y_ok);
