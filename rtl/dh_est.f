@@ -19,6 +19,7 @@ rtl/dh_est_channel_smooth.sv
 rtl/dh_est_channel_scale.sv
 rtl/dh_est_channel_pilots.sv
 rtl/dh_est_channel.sv
+rtl/dh_est_phase_pilots.sv
 rtl/dh_est_phase.sv
 rtl/dh_est_rotate_out.sv
 rtl/dh_est_rotate.sv

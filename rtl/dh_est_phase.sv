@@ -1,8 +1,8 @@
 // Pilot pass: common phase and phase slope of each data symbol from its pilots, and the tracking loop.
-// For each data symbol in queue order we read its pilots from the slot, correlate them with the packet's
-// pilot references, turn them back by the loop's prediction in the CORDIC, and vector their sum and each
-// pilot to get the residual phase and slope. The loop state of the symbol's context is then updated and
-// the symbol goes on to the data pass with its phase and slope. End markers pass straight through.
+// The front (dh_est_phase_pilots) reads and correlates a symbol's pilots. Here we turn them back by the
+// loop's prediction in the CORDIC, vector their sum and each pilot for the residual phase and slope,
+// update the loop state of the symbol's context and send the symbol on to the data pass. The front takes
+// the next symbol as soon as this half has read its correlations, so the two halves overlap.
 `include "dh_assert.svh"
 
 module dh_est_phase
@@ -41,14 +41,9 @@ module dh_est_phase
     output dh_est_phase_ev_t ev_o
 );
 
-  // Correlation widths
-  localparam int unsigned PROD_W = GREF_W + IQ_W;
-  localparam int unsigned PART_W = PROD_W + 1;
-  localparam int unsigned CORR_W = PART_W + ANT_W;
-  localparam int unsigned CORR_LAT = 2 + ANT_W;
+  // Correlations from the front, normalized to 23 bits, with the sign (24), derotated (25) and summed
+  localparam int unsigned CORR_W = GREF_W + IQ_W + 1 + ANT_W;
   localparam int unsigned SHIFT_W = $clog2(CORR_W + 1);
-
-  // Pilots after normalization (23 bits), with the sign (24), derotated (25) and summed
   localparam int unsigned NORM_BITS = 22;
   localparam int unsigned NORM_W = NORM_BITS + 1;
   localparam int unsigned PILOT_W = NORM_W + 1;
@@ -68,18 +63,8 @@ module dh_est_phase
   localparam int unsigned GAIN_PRE_SHIFT = 17;
   localparam int unsigned GAIN_SHIFTED_W = GAIN_PROD_W - GAIN_PRE_SHIFT;
   localparam int unsigned GAIN_STAGES = 5;
-
-  // Pilot table and remainders
-  localparam int unsigned TABLE_DEPTH = N_CTX * MAX_PILOTS;
-  localparam int unsigned TABLE_AW = $clog2(TABLE_DEPTH);
   localparam int unsigned SYMBOL_W = 16;
-  localparam int unsigned REM_STEPS = SYMBOL_W + 1;
-  localparam int unsigned REM_COUNT_W = $clog2(REM_STEPS + 1);
-  localparam int unsigned POLARITY_W = 7;
 
-  typedef logic signed [GREF_W-1:0] gref_t;
-  typedef logic signed [PROD_W-1:0] prod_t;
-  typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [CORR_W-1:0] corr_t;
   typedef logic signed [NORM_W-1:0] norm_t;
   typedef logic signed [PILOT_W-1:0] pilot_t;
@@ -87,12 +72,6 @@ module dh_est_phase
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [DK_W-1:0] dk_t;
   typedef logic [ANGLE_W-1:0] angle_t;
-
-  // Pilot table entry: tone and reference, re in [0] and im in [1] of each antenna
-  typedef struct packed {
-    logic [TONE_AW-1:0]                tone;
-    logic [N_ANT-1:0][1:0][GREF_W-1:0] gref;
-  } pilot_entry_t;
 
   // CORDIC operations of the pass
   typedef enum logic [1:0] {
@@ -105,13 +84,11 @@ module dh_est_phase
     cordic_op_e             op;
     logic [PILOT_IDX_W-1:0] index;
     logic                   zero;
+    dk_t                    dk;
   } cordic_tag_t;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     ST_IDLE,
-    ST_READ,
-    ST_COLLECT,
-    ST_SHIFT,
     ST_DEROTATE,
     ST_ANGLES,
     ST_SLOPE,
@@ -134,7 +111,15 @@ module dh_est_phase
   logic             [         N_CTX-1:0][   SYMBOL_W-1:0] last_symbol_q;
   logic             [         N_CTX-1:0]                  seen_symbol_q;
 
-  // Symbol in progress
+  // Symbol in the front, and in this half
+  logic                                                   front_idle;
+  logic                                                   front_done;
+  logic             [    SLOT_IDX_W-1:0]                  front_slot_q;
+  logic                                                   front_ctx_q;
+  logic             [         TAG_W-1:0]                  front_tag_q;
+  logic             [         TONE_AW:0]                  front_n_data_q;
+  logic                                                   front_no_pilots_q;
+  logic                                                   front_busy_q;
   state_e                                                 state_q;
   logic             [    SLOT_IDX_W-1:0]                  sym_slot_q;
   logic                                                   sym_ctx_q;
@@ -145,80 +130,40 @@ module dh_est_phase
   dh_est_cfg_t                                            cfg;
   /* verilator lint_on UNUSEDSIGNAL */
   logic             [   PILOT_CNT_W-1:0]                  n_pilots;
-  logic             [        KBAR_W-1:0]                  kbar;
+  angle_t                                                 neg_phase_pred_q;
   angle_t                                                 phase_pred_q;
   angle_t                                                 slope_pred_q;
   logic                                                   start;
+  logic                                                   take;
   logic                                                   pass_marker;
   logic                                                   finish;
-  logic             [   PILOT_CNT_W-1:0]                  read_count_q;
-  logic             [   PILOT_CNT_W-1:0]                  corr_count_q;
   logic             [   PILOT_CNT_W-1:0]                  issue_count_q;
   logic             [   PILOT_CNT_W-1:0]                  derotated_count_q;
   logic             [   PILOT_CNT_W-1:0]                  theta_count_q;
   logic             [   PILOT_CNT_W-1:0]                  term_count_q;
 
-  // Remainders n mod N_P and (n + z) mod 127, one dividend bit per cycle
-  logic             [     REM_STEPS-1:0]                  rem_symbol_q;
-  logic             [     REM_STEPS-1:0]                  rem_offset_q;
-  logic             [   PILOT_CNT_W-1:0]                  rem_pilot_q;
-  logic             [    POLARITY_W-1:0]                  rem_polarity_q;
-  logic             [     PILOT_CNT_W:0]                  rem_pilot_next;
-  logic             [      POLARITY_W:0]                  rem_polarity_next;
-  logic             [   REM_COUNT_W-1:0]                  rem_steps_q;
-  logic                                                   rem_done;
-
-  // Slot and table reads
-  logic             [   SLOT_RD_LAT-1:0]                  rd_pipe_q;
-  logic             [   SLOT_RD_LAT-1:0][PILOT_IDX_W-1:0] rd_pipe_index_q;
-  logic                                                   table_re;
-  logic             [      TABLE_AW-1:0]                  table_raddr;
-  logic             [      TABLE_AW-1:0]                  table_waddr;
-  pilot_entry_t                                           table_wdata;
-  pilot_entry_t                                           table_rdata;
-  logic                                                   arrive;
-  logic             [   PILOT_IDX_W-1:0]                  arrive_index;
-  dk_t                                                    arrive_dk;
-
-  // Correlation pipeline
-  logic             [      CORR_LAT-1:0]                  corr_pipe_q;
-  logic             [      CORR_LAT-1:0][PILOT_IDX_W-1:0] corr_index_q;
-  prod_t            [         N_ANT-1:0][            3:0] prod_q;
-  dk_t                                                    p1_dk_q;
-  angle_t                                                 p1_beta_q;
-  part_t            [         N_ANT-1:0]                  part_re_q;
-  part_t            [         N_ANT-1:0]                  part_im_q;
-  logic                                                   corr_valid;
-  logic             [   PILOT_IDX_W-1:0]                  corr_index;
+  // Front results
+  logic             [       SHIFT_W-1:0]                  norm_shift;
+  logic                                                   polarity_minus;
+  logic             [   PILOT_IDX_W-1:0]                  sign_start;
   corr_t                                                  corr_re;
   corr_t                                                  corr_im;
-  logic                                                   mag_valid_q;
-  logic             [        CORR_W-1:0]                  mag_q;
-  logic             [        CORR_W-1:0]                  mag_or_q;
+  dk_t                                                    corr_dk;
 
-  // Per-pilot values of the symbol
-  corr_t            [    MAX_PILOTS-1:0]                  corr_re_q;
-  corr_t            [    MAX_PILOTS-1:0]                  corr_im_q;
-  dk_t              [    MAX_PILOTS-1:0]                  dk_q;
-  angle_t           [    MAX_PILOTS-1:0]                  derotate_q;
-  angle_t           [    MAX_PILOTS-1:0]                  pilot_angle_q;
-  logic             [    MAX_PILOTS-1:0]                  pilot_zero_q;
-
-  // Normalization and signs
-  logic             [       SHIFT_W-1:0]                  mag_bits;
-  logic             [       SHIFT_W-1:0]                  norm_shift_q;
-  logic                                                   polarity_minus_q;
+  // Normalization, signs and the derotation angle
   logic             [   PILOT_IDX_W-1:0]                  sign_index_q;
   logic                                                   r1_valid_q;
   logic             [   PILOT_IDX_W-1:0]                  r1_index_q;
   norm_t                                                  r1_re_q;
   norm_t                                                  r1_im_q;
   logic                                                   r1_minus_q;
-  angle_t                                                 r1_angle_q;
+  dk_t                                                    r1_dk_q;
+  angle_t                                                 r1_beta_q;
   logic                                                   r2_valid_q;
   logic             [   PILOT_IDX_W-1:0]                  r2_index_q;
   pilot_t                                                 r2_re_q;
   pilot_t                                                 r2_im_q;
+  dk_t                                                    r2_dk_q;
   angle_t                                                 r2_angle_q;
 
   // CORDIC
@@ -234,10 +179,8 @@ module dh_est_phase
   angle_t                                                 cordic_out_angle;
   cordic_tag_t                                            cordic_out_tag;
   logic                                                   derotated;
-  logic                                                   pilot_valid_q;
-  logic             [   PILOT_IDX_W-1:0]                  pilot_index_q;
-  rot_t                                                   pilot_re_q;
-  rot_t                                                   pilot_im_q;
+  rot_t                                                   pilot_re;
+  rot_t                                                   pilot_im;
   sum_t                                                   sum_re_q;
   sum_t                                                   sum_im_q;
   logic                                                   sum_issue;
@@ -245,6 +188,9 @@ module dh_est_phase
   logic                                                   sum_zero_q;
   angle_t                                                 common_q;
   logic                                                   common_valid_q;
+  angle_t           [    MAX_PILOTS-1:0]                  pilot_angle_q;
+  logic             [    MAX_PILOTS-1:0]                  pilot_zero_q;
+  dk_t              [    MAX_PILOTS-1:0]                  pilot_dk_q;
 
   // Slope estimate
   logic                                                   t1_valid_q;
@@ -279,15 +225,17 @@ module dh_est_phase
 
   assign cfg = ctx_cfg_i[sym_ctx_q];
   assign n_pilots = n_pilots_q[sym_ctx_q];
-  assign kbar = kbar_q[sym_ctx_q];
   // The output register is taken only when empty, so no ready path runs through the pass
   assign rot_free = !rot_valid_q;
 
-  // Queue side
-  assign pass_marker = (state_q == ST_IDLE) && data_valid_i && data_desc_i.last && rot_free;
-  assign start = (state_q == ST_IDLE) && data_valid_i && !data_desc_i.last &&
-      refs_valid_q[data_desc_i.ctx];
-  assign data_ready_o = pass_marker || start;
+  // Queue side. A symbol enters the front once this half no longer reads the front's correlations, and an
+  // end marker passes only when both halves are empty, to stay behind the packet's last symbol.
+  assign start = data_valid_i && !data_desc_i.last && refs_valid_q[data_desc_i.ctx] && front_idle &&
+      !front_busy_q && (state_q != ST_DEROTATE);
+  assign pass_marker = data_valid_i && data_desc_i.last && front_idle && !front_busy_q &&
+      (state_q == ST_IDLE) && rot_free;
+  assign data_ready_o = start || pass_marker;
+  assign take = (state_q == ST_IDLE) && front_busy_q && (front_done || front_no_pilots_q);
   assign finish = (state_q == ST_SEND) && rot_free;
 
   // Packet constants and loop state per context
@@ -335,28 +283,67 @@ module dh_est_phase
     end
   end
 
-  // Symbol sequence
+  // Front
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      front_busy_q <= 1'b0;
+    end else if (start) begin
+      front_busy_q <= 1'b1;
+    end else if (take) begin
+      front_busy_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      front_slot_q      <= data_desc_i.slot;
+      front_ctx_q       <= data_desc_i.ctx;
+      front_tag_q       <= data_desc_i.tag;
+      front_n_data_q    <= data_desc_i.n_data;
+      front_no_pilots_q <= (n_pilots_q[data_desc_i.ctx] == '0);
+    end
+  end
+
+  dh_est_phase_pilots u_pilots (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .start_i            (start && (n_pilots_q[data_desc_i.ctx] != '0)),
+      .start_slot_i       (data_desc_i.slot),
+      .start_ctx_i        (data_desc_i.ctx),
+      .start_symbol_i     (data_desc_i.symbol),
+      .start_n_pilots_i   (n_pilots_q[data_desc_i.ctx]),
+      .start_kbar_i       (kbar_q[data_desc_i.ctx]),
+      .start_offset_i     (ctx_cfg_i[data_desc_i.ctx].polarity_offset),
+      .start_polarity_en_i(ctx_cfg_i[data_desc_i.ctx].polarity_en),
+      .start_rotate_en_i  (ctx_cfg_i[data_desc_i.ctx].pilot_rot_en),
+      .idle_o             (front_idle),
+      .pilot_wr_i         (pilot_wr_i),
+      .rd_en_o            (rd_en_o),
+      .rd_index_o         (rd_index_o),
+      .rd_addr_o          (rd_addr_o),
+      .rd_data_i          (rd_data_i),
+      .done_o             (front_done),
+      .take_i             (take && !front_no_pilots_q),
+      .norm_shift_o       (norm_shift),
+      .polarity_minus_o   (polarity_minus),
+      .sign_start_o       (sign_start),
+      .pilot_index_i      (PILOT_IDX_W'(issue_count_q)),
+      .corr_re_o          (corr_re),
+      .corr_im_o          (corr_im),
+      .dk_o               (corr_dk)
+  );
+
+  // Symbol sequence of this half
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= ST_IDLE;
     end else begin
       unique case (state_q)
         ST_IDLE: begin
-          if (start) begin
-            state_q <= (n_pilots_q[data_desc_i.ctx] == '0) ? ST_UPDATE : ST_READ;
+          if (take) begin
+            state_q <= front_no_pilots_q ? ST_UPDATE : ST_DEROTATE;
           end
         end
-        ST_READ: begin
-          if (read_count_q == n_pilots - 1'b1) begin
-            state_q <= ST_COLLECT;
-          end
-        end
-        ST_COLLECT: begin
-          if (corr_count_q == n_pilots && rem_done) begin
-            state_q <= ST_SHIFT;
-          end
-        end
-        ST_SHIFT:  state_q <= ST_DEROTATE;
         ST_DEROTATE: begin
           if (issue_count_q == n_pilots - 1'b1) begin
             state_q <= ST_ANGLES;
@@ -388,208 +375,21 @@ module dh_est_phase
     end
   end
 
-  // Descriptor and prediction
+  // Descriptor and prediction, taken with the symbol from the front
   always_ff @(posedge clk_i) begin
-    if (start) begin
-      sym_slot_q <= data_desc_i.slot;
-      sym_ctx_q <= data_desc_i.ctx;
-      sym_tag_q <= data_desc_i.tag;
-      sym_n_data_q <= data_desc_i.n_data;
-      phase_pred_q <= phase_q[data_desc_i.ctx] + phase_rate_q[data_desc_i.ctx];
-      slope_pred_q <= ctx_cfg_i[data_desc_i.ctx].slope_en ?
-          slope_q[data_desc_i.ctx] + slope_rate_q[data_desc_i.ctx] : '0;
+    if (take) begin
+      sym_slot_q <= front_slot_q;
+      sym_ctx_q <= front_ctx_q;
+      sym_tag_q <= front_tag_q;
+      sym_n_data_q <= front_n_data_q;
+      phase_pred_q <= phase_q[front_ctx_q] + phase_rate_q[front_ctx_q];
+      neg_phase_pred_q <= '0 - (phase_q[front_ctx_q] + phase_rate_q[front_ctx_q]);
+      slope_pred_q     <= ctx_cfg_i[front_ctx_q].slope_en ?
+          slope_q[front_ctx_q] + slope_rate_q[front_ctx_q] : '0;
     end
   end
 
-  // Remainders
-  assign rem_done = (rem_steps_q == '0);
-  assign rem_pilot_next = {rem_pilot_q, rem_symbol_q[REM_STEPS-1]};
-  assign rem_polarity_next = {rem_polarity_q, rem_offset_q[REM_STEPS-1]};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rem_steps_q <= '0;
-    end else if (start) begin
-      rem_steps_q <= REM_COUNT_W'(REM_STEPS);
-    end else if (!rem_done) begin
-      rem_steps_q <= rem_steps_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (start) begin
-      rem_symbol_q <= REM_STEPS'(data_desc_i.symbol);
-      rem_offset_q <= REM_STEPS'(data_desc_i.symbol) +
-          REM_STEPS'(ctx_cfg_i[data_desc_i.ctx].polarity_offset);
-      rem_pilot_q <= '0;
-      rem_polarity_q <= '0;
-    end else if (!rem_done) begin
-      rem_symbol_q <= rem_symbol_q << 1;
-      rem_offset_q <= rem_offset_q << 1;
-      rem_pilot_q <= PILOT_CNT_W'((rem_pilot_next >= (PILOT_CNT_W + 1)'(n_pilots)) ?
-          rem_pilot_next - (PILOT_CNT_W + 1)'(n_pilots) : rem_pilot_next);
-      rem_polarity_q <= POLARITY_W'((rem_polarity_next >= (POLARITY_W + 1)'(POLARITY_LEN)) ?
-          rem_polarity_next - (POLARITY_W + 1)'(POLARITY_LEN) : rem_polarity_next);
-    end
-  end
-
-  // Pilot reads at slot address N_TONES-1-m, with the table read timed to land with the slot word
-  assign rd_en_o    = (state_q == ST_READ);
-  assign rd_index_o = sym_slot_q;
-  assign rd_addr_o  = TONE_AW'(N_TONES - 1) - TONE_AW'(read_count_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_pipe_q    <= '0;
-      read_count_q <= '0;
-    end else begin
-      rd_pipe_q <= {rd_pipe_q[SLOT_RD_LAT-2:0], rd_en_o};
-      if (start) begin
-        read_count_q <= '0;
-      end else if (rd_en_o) begin
-        read_count_q <= read_count_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    rd_pipe_index_q <= {rd_pipe_index_q[SLOT_RD_LAT-2:0], PILOT_IDX_W'(read_count_q)};
-  end
-
-  assign table_re         = rd_pipe_q[SLOT_RD_LAT-2];
-  assign table_raddr      = {sym_ctx_q, rd_pipe_index_q[SLOT_RD_LAT-2]};
-  assign table_waddr      = {pilot_wr_i.ctx, pilot_wr_i.index};
-  assign table_wdata.tone = pilot_wr_i.tone;
-  assign table_wdata.gref = pilot_wr_i.gref;
-
-  dh_ram_1r1w #(
-      .DEPTH(TABLE_DEPTH),
-      .WIDTH($bits(pilot_entry_t))
-  ) u_pilot_table (
-      .clk_i  (clk_i),
-      .we_i   (pilot_wr_i.we),
-      .waddr_i(table_waddr),
-      .wdata_i(table_wdata),
-      .re_i   (table_re),
-      .raddr_i(table_raddr),
-      .rdata_o(table_rdata)
-  );
-
-  assign arrive       = rd_pipe_q[SLOT_RD_LAT-1];
-  assign arrive_index = rd_pipe_index_q[SLOT_RD_LAT-1];
-  assign arrive_dk    = $signed({1'b0, table_rdata.tone}) - $signed({1'b0, kbar});
-
-  // Correlation: products, complex parts, then one antenna tree level per stage
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      corr_pipe_q <= '0;
-    end else begin
-      corr_pipe_q <= {corr_pipe_q[CORR_LAT-2:0], arrive};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    corr_index_q <= {corr_index_q[CORR_LAT-2:0], arrive_index};
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (arrive) begin
-      p1_dk_q   <= arrive_dk;
-      p1_beta_q <= ANGLE_W'(TERM_W'($signed(slope_pred_q)) * TERM_W'(arrive_dk));
-      for (int r = 0; r < N_ANT; r++) begin
-        prod_q[r][0] <= gref_t'(table_rdata.gref[r][0]) * rd_data_i.samples[r].re;
-        prod_q[r][1] <= gref_t'(table_rdata.gref[r][1]) * rd_data_i.samples[r].im;
-        prod_q[r][2] <= gref_t'(table_rdata.gref[r][0]) * rd_data_i.samples[r].im;
-        prod_q[r][3] <= gref_t'(table_rdata.gref[r][1]) * rd_data_i.samples[r].re;
-      end
-    end
-    if (corr_pipe_q[0]) begin
-      for (int r = 0; r < N_ANT; r++) begin
-        part_re_q[r] <= PART_W'(prod_q[r][0]) + PART_W'(prod_q[r][1]);
-        part_im_q[r] <= PART_W'(prod_q[r][2]) - PART_W'(prod_q[r][3]);
-      end
-      dk_q[corr_index_q[0]]       <= p1_dk_q;
-      derotate_q[corr_index_q[0]] <= '0 - (phase_pred_q + p1_beta_q);
-    end
-  end
-
-  for (genvar level = 0; level <= ANT_W; level++) begin : g_tree
-    localparam int unsigned COUNT = N_ANT >> level;
-    corr_t [COUNT-1:0] re;
-    corr_t [COUNT-1:0] im;
-
-    if (level == 0) begin : g_leaf
-      for (genvar r = 0; r < N_ANT; r++) begin : g_ant
-        assign re[r] = CORR_W'(part_re_q[r]);
-        assign im[r] = CORR_W'(part_im_q[r]);
-      end
-    end else begin : g_node
-      corr_t [COUNT-1:0] re_q;
-      corr_t [COUNT-1:0] im_q;
-      always_ff @(posedge clk_i) begin
-        if (corr_pipe_q[level]) begin
-          for (int j = 0; j < COUNT; j++) begin
-            re_q[j] <= g_tree[level-1].re[2*j] + g_tree[level-1].re[2*j+1];
-            im_q[j] <= g_tree[level-1].im[2*j] + g_tree[level-1].im[2*j+1];
-          end
-        end
-      end
-      assign re = re_q;
-      assign im = im_q;
-    end
-  end
-
-  assign corr_valid = corr_pipe_q[CORR_LAT-1];
-  assign corr_index = corr_index_q[CORR_LAT-1];
-  assign corr_re    = g_tree[ANT_W].re[0];
-  assign corr_im    = g_tree[ANT_W].im[0];
-
-  // Largest part of any c_m: its bit length is that of the OR of all magnitudes
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mag_valid_q  <= 1'b0;
-      corr_count_q <= '0;
-    end else begin
-      mag_valid_q <= corr_valid;
-      if (start) begin
-        corr_count_q <= '0;
-      end else if (mag_valid_q) begin
-        corr_count_q <= corr_count_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (corr_valid) begin
-      corr_re_q[corr_index] <= corr_re;
-      corr_im_q[corr_index] <= corr_im;
-      mag_q <= (corr_re[CORR_W-1] ? CORR_W'(-corr_re) : CORR_W'(corr_re)) |
-          (corr_im[CORR_W-1] ? CORR_W'(-corr_im) : CORR_W'(corr_im));
-    end
-    if (start) begin
-      mag_or_q <= '0;
-    end else if (mag_valid_q) begin
-      mag_or_q <= mag_or_q | mag_q;
-    end
-  end
-
-  always_comb begin
-    mag_bits = '0;
-    for (int b = 0; b < CORR_W; b++) begin
-      if (mag_or_q[b]) begin
-        mag_bits = SHIFT_W'(b + 1);
-      end
-    end
-  end
-
-  // Shift, polarity and the first pattern index, fixed for the symbol
-  always_ff @(posedge clk_i) begin
-    if (state_q == ST_SHIFT) begin
-      norm_shift_q     <= (mag_bits > SHIFT_W'(NORM_BITS)) ? mag_bits - SHIFT_W'(NORM_BITS) : '0;
-      polarity_minus_q <= cfg.polarity_en && POLARITY_TABLE[rem_polarity_q];
-    end
-  end
-
+  // a0_m = p_m (asr(Re c_m, sh) + j asr(Im c_m, sh)), turned by -beta_m = -(phi_p + delta_p (k_m - kbar))
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_count_q <= '0;
@@ -599,9 +399,9 @@ module dh_est_phase
     end else begin
       r1_valid_q <= (state_q == ST_DEROTATE);
       r2_valid_q <= r1_valid_q;
-      if (state_q == ST_SHIFT) begin
+      if (take) begin
         issue_count_q <= '0;
-        sign_index_q  <= cfg.pilot_rot_en ? PILOT_IDX_W'(rem_pilot_q) : '0;
+        sign_index_q  <= sign_start;
       end else if (state_q == ST_DEROTATE) begin
         issue_count_q <= issue_count_q + 1'b1;
         sign_index_q  <= (PILOT_CNT_W'(sign_index_q) == n_pilots - 1'b1) ? '0 : sign_index_q + 1'b1;
@@ -609,24 +409,28 @@ module dh_est_phase
     end
   end
 
-  // a0_m = p_m (asr(Re c_m, sh) + j asr(Im c_m, sh)), then turned by -beta_m
   always_ff @(posedge clk_i) begin
     if (state_q == ST_DEROTATE) begin
       r1_index_q <= PILOT_IDX_W'(issue_count_q);
-      r1_re_q    <= NORM_W'(corr_re_q[PILOT_IDX_W'(issue_count_q)] >>> norm_shift_q);
-      r1_im_q    <= NORM_W'(corr_im_q[PILOT_IDX_W'(issue_count_q)] >>> norm_shift_q);
-      r1_minus_q <= polarity_minus_q ^ cfg.pilot_signs[sign_index_q];
-      r1_angle_q <= derotate_q[PILOT_IDX_W'(issue_count_q)];
+      r1_re_q    <= NORM_W'(corr_re >>> norm_shift);
+      r1_im_q    <= NORM_W'(corr_im >>> norm_shift);
+      r1_minus_q <= polarity_minus ^ cfg.pilot_signs[sign_index_q];
+      r1_dk_q    <= corr_dk;
+      r1_beta_q  <= ANGLE_W'(TERM_W'($signed(slope_pred_q)) * TERM_W'(corr_dk));
     end
     if (r1_valid_q) begin
       r2_index_q <= r1_index_q;
       r2_re_q    <= r1_minus_q ? -PILOT_W'(r1_re_q) : PILOT_W'(r1_re_q);
       r2_im_q    <= r1_minus_q ? -PILOT_W'(r1_im_q) : PILOT_W'(r1_im_q);
-      r2_angle_q <= r1_angle_q;
+      r2_dk_q    <= r1_dk_q;
+      r2_angle_q <= neg_phase_pred_q - r1_beta_q;
     end
   end
 
-  // CORDIC: derotations, then each pilot's angle as it comes back, then the angle of the sum
+  // CORDIC: the derotations, then each pilot's angle straight from its derotation, then the sum's angle
+  assign derotated = cordic_out_valid && (cordic_out_tag.op == OP_DEROTATE);
+  assign pilot_re  = ROT_W'(cordic_out_x);
+  assign pilot_im  = ROT_W'(cordic_out_y);
   assign sum_issue = (state_q == ST_ANGLES) && !sum_issued_q && (derotated_count_q == n_pilots);
 
   always_comb begin
@@ -638,16 +442,18 @@ module dh_est_phase
     cordic_tag.op    = OP_DEROTATE;
     cordic_tag.index = r2_index_q;
     cordic_tag.zero  = 1'b0;
+    cordic_tag.dk    = r2_dk_q;
     if (r2_valid_q) begin
       cordic_valid = 1'b1;
-    end else if (pilot_valid_q) begin
+    end else if (derotated) begin
       cordic_valid     = 1'b1;
       cordic_vectoring = 1'b1;
-      cordic_x         = SUM_W'(pilot_re_q);
-      cordic_y         = SUM_W'(pilot_im_q);
+      cordic_x         = SUM_W'(pilot_re);
+      cordic_y         = SUM_W'(pilot_im);
       cordic_tag.op    = OP_PILOT_ANGLE;
-      cordic_tag.index = pilot_index_q;
-      cordic_tag.zero  = (pilot_re_q == '0) && (pilot_im_q == '0);
+      cordic_tag.index = cordic_out_tag.index;
+      cordic_tag.zero  = (pilot_re == '0) && (pilot_im == '0);
+      cordic_tag.dk    = cordic_out_tag.dk;
     end else if (sum_issue) begin
       cordic_valid     = 1'b1;
       cordic_vectoring = 1'b1;
@@ -676,22 +482,18 @@ module dh_est_phase
       .out_tag_o     (cordic_out_tag)
   );
 
-  assign derotated = cordic_out_valid && (cordic_out_tag.op == OP_DEROTATE);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pilot_valid_q     <= 1'b0;
       derotated_count_q <= '0;
       sum_issued_q      <= 1'b0;
       common_valid_q    <= 1'b0;
     end else begin
-      pilot_valid_q <= derotated;
-      if (start) begin
+      if (take) begin
         derotated_count_q <= '0;
         sum_issued_q      <= 1'b0;
         common_valid_q    <= 1'b0;
       end else begin
-        if (pilot_valid_q) begin
+        if (derotated) begin
           derotated_count_q <= derotated_count_q + 1'b1;
         end
         if (sum_issue) begin
@@ -705,17 +507,12 @@ module dh_est_phase
   end
 
   always_ff @(posedge clk_i) begin
-    if (derotated) begin
-      pilot_index_q <= cordic_out_tag.index;
-      pilot_re_q    <= ROT_W'(cordic_out_x);
-      pilot_im_q    <= ROT_W'(cordic_out_y);
-    end
-    if (start) begin
+    if (take) begin
       sum_re_q <= '0;
       sum_im_q <= '0;
-    end else if (pilot_valid_q) begin
-      sum_re_q <= sum_re_q + SUM_W'(pilot_re_q);
-      sum_im_q <= sum_im_q + SUM_W'(pilot_im_q);
+    end else if (derotated) begin
+      sum_re_q <= sum_re_q + SUM_W'(pilot_re);
+      sum_im_q <= sum_im_q + SUM_W'(pilot_im);
     end
     if (sum_issue) begin
       sum_zero_q <= (sum_re_q == '0) && (sum_im_q == '0);
@@ -723,6 +520,7 @@ module dh_est_phase
     if (cordic_out_valid && cordic_out_tag.op == OP_PILOT_ANGLE) begin
       pilot_angle_q[cordic_out_tag.index] <= cordic_out_angle;
       pilot_zero_q[cordic_out_tag.index]  <= cordic_out_tag.zero;
+      pilot_dk_q[cordic_out_tag.index]    <= cordic_out_tag.dk;
     end
     if (cordic_out_valid && cordic_out_tag.op == OP_SUM_ANGLE) begin
       common_q <= cordic_out_angle;
@@ -739,7 +537,7 @@ module dh_est_phase
     end else begin
       t1_valid_q <= (state_q == ST_SLOPE) && (theta_count_q != n_pilots);
       t2_valid_q <= t1_valid_q;
-      if (start) begin
+      if (take) begin
         theta_count_q <= '0;
         term_count_q  <= '0;
       end else begin
@@ -757,12 +555,12 @@ module dh_est_phase
     if (state_q == ST_SLOPE && theta_count_q != n_pilots) begin
       t1_theta_q <= pilot_zero_q[PILOT_IDX_W'(theta_count_q)] ? '0 :
           pilot_angle_q[PILOT_IDX_W'(theta_count_q)] - common_q;
-      t1_dk_q <= dk_q[PILOT_IDX_W'(theta_count_q)];
+      t1_dk_q <= pilot_dk_q[PILOT_IDX_W'(theta_count_q)];
     end
     if (t1_valid_q) begin
       t2_term_q <= TERM_W'(t1_dk_q) * TERM_W'(t1_theta_q);
     end
-    if (start) begin
+    if (take) begin
       t_sum_q <= '0;
     end else if (t2_valid_q) begin
       t_sum_q <= t_sum_q + T_W'(t2_term_q);
@@ -770,7 +568,7 @@ module dh_est_phase
   end
 
   // e1 = sat(rnd(T invQ, b + 17), 24): the product in two halves, then rnd(x, s) as
-  // (asr(x, s - 1) + 1) >> 1 so the rounding add is on the narrow shifted value
+  // (asr(x, s - 1) + 1) >> 1 so that the rounding add is on the narrow shifted value
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gain_pipe_q <= '0;
@@ -866,7 +664,7 @@ module dh_est_phase
       rot_desc_q.n_data <= sym_n_data_q;
       rot_desc_q.phase  <= phase_q[sym_ctx_q];
       rot_desc_q.slope  <= slope_q[sym_ctx_q];
-      rot_desc_q.kbar   <= kbar;
+      rot_desc_q.kbar   <= kbar_q[sym_ctx_q];
     end
   end
 
@@ -878,12 +676,12 @@ module dh_est_phase
   `DH_ASSERT_STABLE(RotStable, rot_valid_o, rot_ready_i, rot_desc_o)
   `DH_ASSERT_KNOWN(RotValidKnown, rot_valid_o)
 
-  // Packet constants and ownership
+  // Packet constants and context ownership
   `DH_ASSERT(PilotCountInRange, packet_i.valid |-> packet_i.n_pilots <= PILOT_CNT_W'(MAX_PILOTS))
   `DH_ASSERT(TableWrittenBeforeValid, pilot_wr_i.we |-> !refs_valid_q[pilot_wr_i.ctx])
-  `DH_ASSERT(NoTakeOfContextInUse,
-             ctx_take_i && (state_q != ST_IDLE) |-> ctx_take_id_i != sym_ctx_q)
-  `DH_ASSERT(PilotToneMatches, arrive |-> rd_data_i.tone == table_rdata.tone)
+  `DH_ASSERT(
+      NoTakeOfContextInUse,
+      ctx_take_i |-> !(front_busy_q && ctx_take_id_i == front_ctx_q) && !(state_q != ST_IDLE && ctx_take_id_i == sym_ctx_q))
 
   // Descriptor order within a packet
   `DH_ASSERT(
@@ -891,13 +689,14 @@ module dh_est_phase
       start && seen_symbol_q[data_desc_i.ctx] |-> data_desc_i.symbol > last_symbol_q[data_desc_i.ctx])
 
   // The schedule never offers the CORDIC two operations at once
-  `DH_ASSERT(OneCordicOperation, $onehot0({r2_valid_q, pilot_valid_q, sum_issue}))
+  `DH_ASSERT(OneCordicOperation, $onehot0({r2_valid_q, derotated, sum_issue}))
   `DH_ASSERT(
       DerotatedFits,
-      derotated |-> (cordic_out_x == CORDIC_OUT_W'(ROT_W'(cordic_out_x))) && (cordic_out_y == CORDIC_OUT_W'(ROT_W'(cordic_out_y))))
+      derotated |-> (cordic_out_x == CORDIC_OUT_W'(pilot_re)) && (cordic_out_y == CORDIC_OUT_W'(pilot_im)))
 
-  `DH_COVER(SixteenPilots, start && n_pilots_q[data_desc_i.ctx] == PILOT_CNT_W'(MAX_PILOTS))
+  `DH_COVER(SixteenPilots, take && n_pilots_q[front_ctx_q] == PILOT_CNT_W'(MAX_PILOTS))
   `DH_COVER(SumZero, ev_q.no_pilot && n_pilots != '0)
+  `DH_COVER(FrontOverlaps, start && state_q != ST_IDLE)
   `DH_COVER(MarkerPassed, pass_marker)
 
 endmodule
