@@ -433,6 +433,36 @@ task automatic test_close_in_training();
   check_status();
 endtask
 
+// CMD.CLOSE after a packet went bad: the bad packet has already ended, so its symbols stay dropped
+task automatic test_close_bad_packet();
+  traffic_knobs(0, READY_RANDOM, 80, READY_RANDOM, 80);
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  packets(1, 1, MOD_QPSK);
+  est_gen_symbol(FLAG_FIRST, 0, RAW_RANDOM, FAULT_NONE, 0);
+  pause_input();
+  write_reg(REG_CMD, 1);
+  fft_enable = 1'b1;
+  est_gen_symbol(0, 0, RAW_RANDOM, FAULT_NONE, 0);
+  packets(1, 1, MOD_QPSK);
+  drain();
+  check_status();
+endtask
+
+// A new packet while the previous one is still in training: the unfinished one is discarded
+task automatic test_restart_in_training();
+  traffic_knobs(5, READY_RANDOM, 80, READY_RANDOM, 80);
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  for (int n = 0; n < N_LTF - 1; n++)
+    est_gen_symbol(FLAG_TRAIN | (n == 0 ? FLAG_FIRST : 0), tag_of(85), RAW_RANDOM, FAULT_NONE, 0);
+  packets(1, 2, MOD_QPSK);
+  est_gen_symbol(FLAG_TRAIN | FLAG_FIRST, tag_of(86), RAW_RANDOM, FAULT_NONE, 0);
+  packets(1, 2, MOD_QPSK);
+  drain();
+  check_status();
+endtask
+
 // Reset of the estimator in training, with data waiting, then an APB access and a beat in the first cycle
 task automatic test_reset();
   int start;
@@ -730,6 +760,8 @@ task automatic run_test(input string name);
     "commit_tied": test_commit_tied();
     "close": test_close();
     "close_in_training": test_close_in_training();
+    "close_bad_packet": test_close_bad_packet();
+    "restart_in_training": test_restart_in_training();
     "reset": test_reset();
     "registers": test_registers();
     "same_edge": test_same_edge();

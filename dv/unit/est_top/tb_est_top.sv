@@ -671,9 +671,13 @@ module tb_est_top;
   // Tests
   `include "est_top_tests.svh"
 
+  // Reset falls before the first clock edge, so that the flops of a random start state are cleared
+  // asynchronously, as they would be in silicon
   initial begin
-    rst_n = 1'b0;
+    rst_n = 1'b1;
     dh_est_dpi_reset();
+    #0.5;
+    rst_n = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("max_cycles=%d", max_cycles));

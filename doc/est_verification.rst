@@ -1,0 +1,167 @@
+Channel estimator verification
+==============================
+
+The estimator is checked against one transaction-level reference model, the bit-exact C model in
+``dv/cmodel/dh_est_model.c``, written from the estimator's interface and algorithm specifications without
+reading the RTL. The model decides the value and the order of every output beat and every register read, never
+the cycle in which it happens. Where the RTL and the model disagree, the specification decides which one is
+fixed.
+
+Reference model
+---------------
+
+The model takes the events seen at the ports in clock order: an accepted ``s_fft`` beat, an APB access, an
+accepted ``m_chan`` or ``m_y`` beat, and one call per clock edge with the level of ``commit_i`` for the commit
+window. It keeps two queues of expected output beats and answers the two ordering questions (may the next
+``m_y`` beat leave, may the next ``m_chan`` TLAST beat leave). It covers:
+
+- every row of the symbol and packet table, malformed symbols (tone order, early and missing TLAST), drops,
+  the two alternating contexts, CMD.CLOSE and the packet numbering of data symbols;
+- the register file: reset values, field widths, legality and PSLVERR, read-only and unmapped addresses, the
+  TMAP_INDEX/TMAP_DATA window with its refusal while a packet is held and its pilot limit, the configuration
+  snapshot, STATUS (W1C), IRQ_ENABLE, the counters and the LAST registers;
+- the LS sums with the P matrix, smoothing with the exact reciprocal, the noise variance, the pilot references
+  and constants, the pilot values with polarity and rotation, both CORDIC modes, the phase and slope loop and
+  the rotation of the data tones, with every saturation counted.
+
+The state that depends on cycles alone (how long after its last beat a context is released, the edge of a
+STATUS event) is not modelled, so the top-level bench compares STATUS, the counters and ``irq_o`` only after
+the traffic has drained, and writes the tone map only where the model and the specification agree that the
+estimator is idle or holds a packet.
+
+The unit bench ``dv/unit/est_cmodel`` runs the model's self-test in every build: vectoring against
+``atan2`` within the precision of 18 iterations at the vector's magnitude, rotation against the exact turn
+times the CORDIC gain, the polarity sequence against the 802.11 values (1, 1, 1, 1, -1, -1, -1, 1, ...) and the
+package's ``POLARITY_TABLE``, the orthogonality of the P matrix, the range of every reciprocal, and smoothing
+of a constant channel through the whole model, which must return the channel on every data tone for three
+tap settings.
+
+Top-level bench
+---------------
+
+``dv/unit/est_top`` drives ``dh_est_top`` alone. A packet generator (``est_top_gen.c``) builds the tone map
+(an 802.11ax 80 MHz style map at 1,024 tones with 996 used tones, 16 pilots at the 996-tone positions, DC and
+guard nulls marked as noise tones, and an 802.11n 20 MHz style map at 64 tones), HE-LTF training with
+L_k = +-1 over the P matrix, QAM data from BPSK to 1024-QAM, pilots with the programmed polarity, pattern,
+rotation and stream signs, a flat, three-tap or per-tone random channel, noise at a given SNR and a phase
+ramp with a growing slope and a random walk. It also writes raw symbols with random, zero or full-scale
+samples and with tone order or TLAST faults.
+
+The bench has:
+
+- an ``s_fft`` driver with random gaps, or one symbol per fixed period;
+- ready on ``m_chan`` and ``m_y`` that is random, held high, in bursts of held high, or at the detector's
+  pace (one tone every ``CHAN_II`` cycles, one vector every 8 cycles, or 128 and 16 in the 8x8 build);
+- ``commit_i`` as a pulse 20 to 160 cycles after each set's TLAST beat, tied high, never, or in random
+  pulses;
+- an APB requester that checks PSLVERR of every access and the data of every read against the model;
+- a scoreboard that compares every ``m_chan`` and ``m_y`` beat (data, TUSER, TLAST) with the model in order,
+  and fails an extra or missing beat;
+- the two ordering rules as checks: no ``m_y`` beat of a packet before its set's TLAST beat and a later
+  commit or the time-out, and no ``m_chan`` TLAST beat of a packet before the previous packet's last ``m_y``
+  beat;
+- AXI4-Stream stability on both outputs, ``s_fft_tready_o`` high within a symbol, every output low in
+  reset, a first-symbol beat never accepted while its context is held, a watchdog on progress and a cycle
+  limit;
+- measurements of input stalls, idle output cycles while ready, the channel latency, the ``m_y`` latency and
+  the gap between symbols of one packet.
+
+Tests
+-----
+
+Most tests run in the 64-tone build (``4x4_t64``) for speed. Seeds are fixed in ``tests.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``smoke``
+     - two QPSK packets through the standard map with random gaps and backpressure (also ``2x2_t64`` and
+       ``8x8_t64``)
+   * - ``registers``
+     - reset values of every register, field widths, each illegal value (all taps zero, polarity offset 127,
+       a loop gain of 24 in either field, a time-out of zero, TMAP_INDEX of ``N_TONES``, KIND or TRAIN 3, a 17th
+       pilot), writes to read-only and unmapped addresses, unmapped reads, TMAP_INDEX increment and wrap,
+       TMAP_COUNT, STATUS write one to clear and ``irq_o``
+   * - ``modulations``
+     - one packet per modulation, BPSK to 1024-QAM
+   * - ``smoothing``
+     - smoothing off, taps of length one to four, all taps 255, a zero centre tap
+   * - ``band_edges``
+     - data on tones 0 and ``N_TONES`` - 1 and beside DC, then sparse training with and without smoothing, so
+       that some data tones have no trained tone in their window (NO_TRAINED)
+   * - ``training_2x``
+     - every second tone trained, with smoothing on, off and with two taps
+   * - ``noise``
+     - NOISE_VAR with no noise tone and with CTRL.NOISE_REG, measured variance at 5, 20 and 40 dB, and a
+       saturated variance from full-scale training
+   * - ``zero_pilots``
+     - a map without pilots, then pilots that have no trained tone in their window (NO_PILOT)
+   * - ``long_ramp``
+     - 300 data symbols with a 10 degree carrier ramp, a growing slope and a 1 degree random walk, then packets
+       with slope tracking, rotation and polarity off and other loop gains
+   * - ``back_to_back``
+     - packets back to back with both outputs always ready: one ``m_chan`` beat and one ``m_y`` vector per cycle,
+       channel latency at most 128 cycles, ``m_y`` latency at most 256 cycles, at most 16 idle cycles between
+       symbols of a packet (also at full size and in ``2x2_t64`` and ``8x8_t64``)
+   * - ``detector_pace``
+     - input at the detector's symbol rate and both outputs at its pace: no input stall (also ``8x8_t64``)
+   * - ``three_in_flight``
+     - ``m_y`` held back while short packets arrive: a first-symbol beat waits for a context, and nothing is
+       lost or reordered
+   * - ``no_data_packet``
+     - packets without data symbols first, between others and last, closed by CMD.CLOSE
+   * - ``err_tone_order``
+     - tone order faults in data symbols (the packet goes on) and in training symbols (the packet is bad), a
+       first beat that is not tone 0
+   * - ``err_tlast``
+     - early and missing TLAST in data and training symbols
+   * - ``err_training_count``
+     - too few training symbols before data, a training symbol after a complete training with data queued
+       before it, and one more training symbol than ``N_LTF`` (also ``2x2_t64``)
+   * - ``err_flags``
+     - data and training symbols with no packet open, a first-symbol flag on a data symbol, symbols of a bad
+       packet
+   * - ``tmap_held``
+     - TMAP_DATA writes in training, in data and with vectors waiting are refused and leave TMAP_INDEX, and are
+       taken once the packet is closed and drained
+   * - ``reg_snapshot``
+     - every snapshotted register written during a packet takes effect from the next packet
+   * - ``same_edge``
+     - a CTRL, TAPS and PILOT_CFG write at the edge that accepts a packet's first beat (the packet takes the old
+       value), and a TMAP_DATA write at that edge (refused)
+   * - ``commit_timeout``
+     - no commit (time-out at 256 and at 40 cycles), a commit at the last edge of the window, one edge late,
+       at the first edge, and random pulses inside and outside the windows
+   * - ``commit_tied``
+     - ``commit_i`` tied high
+   * - ``close``
+     - CMD.CLOSE with no symbol in progress, within a data symbol (the symbol belongs to the packet) and with no
+       packet open
+   * - ``close_in_training``
+     - CMD.CLOSE between training symbols: the packet is discarded
+   * - ``reset``
+     - reset in training and with vectors waiting, the input resuming mid-symbol, an APB access phase and a
+       first-symbol beat in the first cycle after reset, and an APB write cut by reset
+   * - ``random_corner``
+     - random maps, taps and settings, random and full-scale samples, random faults, random commit pulses
+   * - ``full_size``
+     - the 802.11ax 80 MHz map at 1,024 tones with 256-QAM and a phase ramp
+
+Every test ends with STATUS, the counters, the LAST registers, TMAP_COUNT, TMAP_INDEX and ``irq_o``
+compared with the model after the traffic has drained.
+
+Running
+-------
+
+The runner picks up both benches (``make test TEST_ARGS="--only est_"`` in Verilator). The team simulator
+runs the same files with the model's shared library, built with the build's ``DH_N_ANT`` and ``DH_N_TONES``.
+
+Not covered
+-----------
+
+The bench does not place a STATUS event and a STATUS write on the same edge, a COMMIT_TIMEOUT write on a
+set's TLAST edge, a CMD.CLOSE write on the edge of a symbol's first or last beat, or an APB address that is not
+a multiple of four. The accuracy targets against the float model and the end-to-end tests with the detector
+attached are outside this bench.
