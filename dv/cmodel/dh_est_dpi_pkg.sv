@@ -29,7 +29,7 @@ package dh_est_dpi_pkg;
   import "DPI-C" function int dh_est_dpi_polarity(input int index);
 
   import "DPI-C" function int dh_est_dpi_recip(
-    input int d,
+    input  int d,
     output int e
   );
 
@@ -48,9 +48,9 @@ package dh_est_dpi_pkg;
 
   // Returns PSLVERR
   import "DPI-C" function int dh_est_dpi_apb(
-    input int write,
-    input int addr,
-    input int wdata,
+    input  int write,
+    input  int addr,
+    input  int wdata,
     output int rdata
   );
 
@@ -139,7 +139,7 @@ package dh_est_dpi_pkg;
   import "DPI-C" function int dh_est_dpi_symbols();
 
   import "DPI-C" function int dh_est_dpi_symbol_info(
-    input int index,
+    input  int index,
     output int packet,
     output int number,
     output int phase,

@@ -46,7 +46,7 @@ module tb_est_cmodel;
     check("rotate no saturation", saturated, 0);
     check("rotate re", $signed(y_out[15:0]), 10001);
     check("rotate im", $signed(y_out[31:16]), -20003);
-    y[15:0] = 16'sh7fff;
+    y[15:0]   = 16'sh7fff;
     saturated = dh_est_dpi_rotate(y, 5, 0, 0, 5, y_out);
     check("rotate saturation", saturated, 1);
     check("rotate saturated re", $signed(y_out[15:0]), 32767);

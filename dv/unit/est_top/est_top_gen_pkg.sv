@@ -67,10 +67,10 @@ package est_top_gen_pkg;
   import "DPI-C" function int est_gen_pilot_tones();
 
   import "DPI-C" function void est_gen_packet(
-    input int tag,
-    input int n_data,
-    input int modulation,
-    input int channel,
+    input int  tag,
+    input int  n_data,
+    input int  modulation,
+    input int  channel,
     input real snr_db,
     input real amplitude,
     input real phase_step,

@@ -1,11 +1,15 @@
 // Tests of tb_est_top, one task each, chosen by +test=NAME
 
 task automatic report_measurements();
-  $display("MEASURE s_fft stall cycles %0d, m_chan gaps while ready %0d, m_y gaps within a symbol %0d", fft_stalls,
-           chan_gaps, y_gaps);
-  $display("MEASURE channel latency max %0d (target %0d), m_y latency max %0d (target %0d), gap between symbols max %0d (target %0d)",
-           chan_latency_max, CHAN_LATENCY_MAX, y_latency_max, Y_LATENCY_MAX, y_symbol_gap_max, Y_SYMBOL_GAP_MAX);
-  if (chan_gaps != 0) fail($sformatf("m_chan idle for %0d cycles within sets while ready", chan_gaps));
+  $display(
+      "MEASURE s_fft stall cycles %0d, m_chan gaps while ready %0d, m_y gaps within a symbol %0d",
+      fft_stalls, chan_gaps, y_gaps);
+  $display(
+      "MEASURE channel latency max %0d (target %0d), m_y latency max %0d (target %0d), gap between symbols max %0d (target %0d)",
+      chan_latency_max, CHAN_LATENCY_MAX, y_latency_max, Y_LATENCY_MAX, y_symbol_gap_max,
+      Y_SYMBOL_GAP_MAX);
+  if (chan_gaps != 0)
+    fail($sformatf("m_chan idle for %0d cycles within sets while ready", chan_gaps));
   if (y_gaps != 0) fail($sformatf("m_y idle for %0d cycles within symbols while ready", y_gaps));
   if (chan_latency_max > CHAN_LATENCY_MAX) fail("channel latency above its target");
   if (y_latency_max > Y_LATENCY_MAX) fail("m_y latency above its target");
@@ -15,11 +19,13 @@ endtask
 
 // Packets of the generator's current map, each with its own tag
 int next_tag = 0;
-task automatic packets(input int count, input int n_data, input int modulation, input int channel = CHAN_TAPS,
-                       input real snr_db = 30.0, input real phase_step = 0.0, input real slope_step = 0.0,
+task automatic packets(input int count, input int n_data, input int modulation,
+                       input int channel = CHAN_TAPS, input real snr_db = 30.0,
+                       input real phase_step = 0.0, input real slope_step = 0.0,
                        input real walk = 0.0);
   for (int p = 0; p < count; p++) begin
-    est_gen_packet(tag_of(next_tag), n_data, modulation, channel, snr_db, 0.5, phase_step, slope_step, walk);
+    est_gen_packet(tag_of(next_tag), n_data, modulation, channel, snr_db, 0.5, phase_step,
+                   slope_step, walk);
     next_tag++;
   end
 endtask
@@ -63,7 +69,8 @@ task automatic test_smoothing();
   default_config();
   setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
   foreach (settings[i]) begin
-    configure(settings[i][0], settings[i][1], 0, (default_stream_signs() << 16) | 4, 'h0202, 'h0100);
+    configure(settings[i][0], settings[i][1], 0, (default_stream_signs() << 16) | 4, 'h0202,
+              'h0100);
     packets(1, 2, MOD_16QAM, CHAN_TAPS);
     wait_input_done();
   end
@@ -190,8 +197,9 @@ task automatic test_three_in_flight();
   setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
   for (int p = 0; p < 6; p++) packets(1, 1 + p % 3, MOD_QPSK, CHAN_FLAT);
   drain(4_000_000);
-  $display("MEASURE s_fft stall cycles %0d, of them %0d on a first-symbol beat waiting for a context", fft_stalls,
-           ctx_waits);
+  $display(
+      "MEASURE s_fft stall cycles %0d, of them %0d on a first-symbol beat waiting for a context",
+      fft_stalls, ctx_waits);
   check("a first-symbol beat waited for a context", ctx_waits > 0, 1);
   check_status();
 endtask
@@ -255,7 +263,8 @@ task automatic test_err_tlast();
   est_gen_symbol(0, tag_of(50), RAW_RANDOM, FAULT_NONE, 0);
   est_gen_symbol(FLAG_TRAIN | FLAG_FIRST, tag_of(51), RAW_RANDOM, FAULT_NONE, 0);
   for (int n = 1; n < N_LTF; n++)
-    est_gen_symbol(FLAG_TRAIN, tag_of(51), RAW_RANDOM, (n == N_LTF - 1) ? FAULT_TLAST_MISSING : FAULT_NONE, 2);
+    est_gen_symbol(FLAG_TRAIN, tag_of(51), RAW_RANDOM,
+                   (n == N_LTF - 1) ? FAULT_TLAST_MISSING : FAULT_NONE, 2);
   est_gen_symbol(0, tag_of(51), RAW_RANDOM, FAULT_NONE, 0);
   packets(1, 2, MOD_QPSK);
   drain();
@@ -359,8 +368,8 @@ task automatic test_commit_timeout();
   packets(2, 2, MOD_QPSK);
   drain();
   commit_mode = COMMIT_PULSE;
-  commit_min = 40;
-  commit_max = 40;
+  commit_min  = 40;
+  commit_max  = 40;
   packets(2, 2, MOD_QPSK);
   drain();
   commit_min = 41;
@@ -587,8 +596,9 @@ task automatic test_registers();
   expect_read(REG_IRQ_ENABLE, 'h1FF);
 
   // Read-only and unmapped addresses
-  foreach (STATUS_REGS[i]) if (STATUS_REGS[i] != REG_STATUS && STATUS_REGS[i] != REG_TMAP_INDEX)
-    expect_write(STATUS_REGS[i], 'h55, 1'b1);
+  foreach (STATUS_REGS[i])
+    if (STATUS_REGS[i] != REG_STATUS && STATUS_REGS[i] != REG_TMAP_INDEX)
+      expect_write(STATUS_REGS[i], 'h55, 1'b1);
   expect_write(REG_ID, 0, 1'b1);
   expect_write(REG_VERSION, 0, 1'b1);
   expect_write(REG_BUILD, 0, 1'b1);
@@ -651,12 +661,20 @@ task automatic test_random_corner();
   commit_mode = COMMIT_RANDOM;
   for (int round = 0; round < 4; round++) begin
     int ctrl = est_gen_random(32);
-    int taps = est_gen_random(256) | (est_gen_random(256) << 8) | (est_gen_random(256) << 16) |
-               (est_gen_random(256) << 24);
+    int taps = est_gen_random(
+        256
+    ) | (est_gen_random(
+        256
+    ) << 8) | (est_gen_random(
+        256
+    ) << 16) | (est_gen_random(
+        256
+    ) << 24);
     if (taps == 0) taps = 1;
     configure(ctrl, taps, est_gen_random(65536), (est_gen_random(256) << 16) | est_gen_random(127),
               est_gen_random(24) | (est_gen_random(24) << 8), est_gen_random(65536));
-    setup_map(round == 0 ? MAP_EDGES : MAP_RANDOM, est_gen_random(3), est_gen_random(2), est_gen_random(17));
+    setup_map(round == 0 ? MAP_EDGES : MAP_RANDOM, est_gen_random(3), est_gen_random(2),
+              est_gen_random(17));
     for (int p = 0; p < 3; p++) begin
       raw_training(tag_of(100 + round * 4 + p), (p == 1) ? RAW_EXTREME : RAW_RANDOM);
       for (int n = 0; n < 3; n++) begin
@@ -684,7 +702,8 @@ task automatic test_full_size();
 endtask
 
 // A register write, then a tone map write, at the edge that accepts a first-symbol beat
-task automatic same_edge_write(input logic [ADDR_W-1:0] addr, input logic [31:0] value, input bit refused);
+task automatic same_edge_write(input logic [ADDR_W-1:0] addr, input logic [31:0] value,
+                               input bit refused);
   bit [SAMPLES_W-1:0] data;
   int user;
   int last;

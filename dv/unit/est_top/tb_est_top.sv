@@ -162,9 +162,9 @@ module tb_est_top;
   int symbol_start = 0;
   initial begin
     s_fft_tvalid = 1'b0;
-    s_fft_tdata = '0;
-    s_fft_tuser = '0;
-    s_fft_tlast = 1'b0;
+    s_fft_tdata  = '0;
+    s_fft_tuser  = '0;
+    s_fft_tlast  = 1'b0;
   end
 
   // A pause request takes effect at the end of the symbol being driven
@@ -202,8 +202,8 @@ module tb_est_top;
   // Output ready: random, held high, bursts of held high, or the detector's pacing
   int chan_burst = 0;
   int y_burst = 0;
-  function automatic bit ready_value(input int mode, input int pct, inout int burst, input int period,
-                                     input int beats);
+  function automatic bit ready_value(input int mode, input int pct, inout int burst,
+                                     input int period, input int beats);
     case (mode)
       READY_HIGH: return 1'b1;
       READY_BURSTS: begin
@@ -236,8 +236,8 @@ module tb_est_top;
   always @(posedge clk) begin
     int delay;
     case (commit_mode)
-      COMMIT_TIED: commit <= 1'b1;
-      COMMIT_NEVER: commit <= 1'b0;
+      COMMIT_TIED:   commit <= 1'b1;
+      COMMIT_NEVER:  commit <= 1'b0;
       COMMIT_RANDOM: commit <= rand_below(100) < 2;
       default: begin
         commit <= 1'b0;
@@ -304,15 +304,31 @@ module tb_est_top;
     if (!tlast_allowed && m_chan_tlast)
       fail("m_chan TLAST accepted before the previous packet's last m_y beat");
     if (!dh_est_dpi_chan_pop(data, user, last, packet)) begin
-      fail($sformatf("unexpected m_chan beat tone %0d column %0d", m_chan_tuser[11:0], m_chan_tuser[14:12]));
+      fail($sformatf(
+           "unexpected m_chan beat tone %0d column %0d", m_chan_tuser[11:0], m_chan_tuser[14:12]));
       return;
     end
     checks++;
     if (m_chan_tdata !== data || m_chan_tuser !== user[CHAN_USER_W-1:0] || m_chan_tlast !== last[0]) begin
-      fail($sformatf("m_chan beat %0d of set %0d: got tone %0d col %0d nvar %0d last %0b%s, expected tone %0d col %0d nvar %0d last %0d%s",
-                     chan_beats, packet, m_chan_tuser[11:0], m_chan_tuser[14:12], m_chan_tuser[30:15],
-                     m_chan_tlast, samples_text(m_chan_tdata), user & 'hFFF, (user >> 12) & 7,
-                     (user >> 15) & 'hFFFF, last, samples_text(data)));
+      fail($sformatf(
+           "m_chan beat %0d of set %0d: got tone %0d col %0d nvar %0d last %0b%s, expected tone %0d col %0d nvar %0d last %0d%s",
+           chan_beats,
+           packet,
+           m_chan_tuser[11:0],
+           m_chan_tuser[14:12],
+           m_chan_tuser[30:15],
+           m_chan_tlast,
+           samples_text(
+               m_chan_tdata
+           ),
+           user & 'hFFF,
+           (user >> 12) & 7,
+           (user >> 15) & 'hFFFF,
+           last,
+           samples_text(
+               data
+           )
+           ));
     end
     chan_beats++;
     if (!chan_in_set && set_queued_at >= 0) begin
@@ -337,9 +353,23 @@ module tb_est_top;
     end
     checks++;
     if (m_y_tdata !== data || m_y_tuser !== user[Y_USER_W-1:0] || m_y_tlast !== last[0]) begin
-      fail($sformatf("m_y beat of symbol %0d (packet %0d): got tone %0d tag 0x%0h last %0b%s, expected tone %0d tag 0x%0h last %0d%s",
-                     symbol, packet, m_y_tuser[11:0], m_y_tuser[27:12], m_y_tlast, samples_text(m_y_tdata),
-                     user & 'hFFF, (user >> 12) & 'hFFFF, last, samples_text(data)));
+      fail($sformatf(
+           "m_y beat of symbol %0d (packet %0d): got tone %0d tag 0x%0h last %0b%s, expected tone %0d tag 0x%0h last %0d%s",
+           symbol,
+           packet,
+           m_y_tuser[11:0],
+           m_y_tuser[27:12],
+           m_y_tlast,
+           samples_text(
+               m_y_tdata
+           ),
+           user & 'hFFF,
+           (user >> 12) & 'hFFFF,
+           last,
+           samples_text(
+               data
+           )
+           ));
     end
     y_beats++;
     if (!y_in_symbol) begin
@@ -347,20 +377,26 @@ module tb_est_top;
       start = symbol_queued_at.exists(symbol) ? symbol_queued_at[symbol] : cycle;
       if (y_head_symbol == symbol && y_head_released_at > start) start = y_head_released_at;
       if (cycle - start > y_latency_max) y_latency_max = cycle - start;
-      if (y_last_beat_at >= 0 && y_last_packet == packet && symbol_queued_at.exists(symbol) &&
-          symbol_queued_at[symbol] + Y_LATENCY_MAX < y_last_beat_at) begin
+      if (y_last_beat_at >= 0 && y_last_packet == packet && symbol_queued_at.exists(
+              symbol
+          ) && symbol_queued_at[symbol] + Y_LATENCY_MAX < y_last_beat_at) begin
         gap = cycle - y_last_beat_at - 1;
         if (gap > y_symbol_gap_max) y_symbol_gap_max = gap;
         if (measure && gap > Y_SYMBOL_GAP_MAX && y_long_gaps++ < 5)
-          $display("NOTE m_y idle for %0d cycles before symbol %0d, queued at cycle %0d (cycle %0d)", gap, symbol,
-                   symbol_queued_at[symbol], cycle);
+          $display(
+              "NOTE m_y idle for %0d cycles before symbol %0d, queued at cycle %0d (cycle %0d)",
+              gap,
+              symbol,
+              symbol_queued_at[symbol],
+              cycle
+          );
       end
       symbol_queued_at.delete(symbol);
     end
     y_in_symbol = !last[0];
     if (last[0]) begin
       y_last_beat_at = cycle;
-      y_last_packet = packet;
+      y_last_packet  = packet;
     end
   endtask
 
@@ -369,7 +405,8 @@ module tb_est_top;
     int symbols_before = dh_est_dpi_symbols();
     int chan_before = dh_est_dpi_chan_pending();
     flags = dh_est_dpi_fft_beat(s_fft_tdata, 32'(s_fft_tuser), 32'(s_fft_tlast));
-    if (flags & BEAT_CTX_HELD) fail("a first-symbol beat was accepted while its context was still held");
+    if (flags & BEAT_CTX_HELD)
+      fail("a first-symbol beat was accepted while its context was still held");
     if (dh_est_dpi_symbols() > symbols_before) symbol_queued_at[symbols_before] = cycle;
     if (chan_before == 0 && dh_est_dpi_chan_pending() > 0 && !chan_in_set) set_queued_at = cycle;
     fft_beats++;
@@ -382,12 +419,18 @@ module tb_est_top;
     err = dh_est_dpi_apb(32'(pwrite), 32'(paddr), pwdata, rdata);
     checks++;
     if (apb_check_err && pslverr !== err[0])
-      fail($sformatf("APB %s 0x%03h data 0x%08h: PSLVERR %0b, expected %0d", pwrite ? "write" : "read", paddr,
-                     pwdata, pslverr, err));
+      fail($sformatf(
+           "APB %s 0x%03h data 0x%08h: PSLVERR %0b, expected %0d",
+           pwrite ? "write" : "read",
+           paddr,
+           pwdata,
+           pslverr,
+           err
+           ));
     if (!pwrite && apb_check_data && prdata !== rdata)
       fail($sformatf("APB read 0x%03h: got 0x%08h, expected 0x%08h", paddr, prdata, rdata));
     apb_rdata_q = prdata;
-    apb_err_q = pslverr;
+    apb_err_q   = pslverr;
   endtask
 
   always @(posedge clk) begin : monitor
@@ -400,11 +443,17 @@ module tb_est_top;
     cycle++;
     if (in_reset) begin
       if (s_fft_tready || m_chan_tvalid || m_y_tvalid || pready || irq)
-        fail($sformatf("outputs in reset: s_fft_tready %0b m_chan_tvalid %0b m_y_tvalid %0b pready %0b irq %0b",
-                       s_fft_tready, m_chan_tvalid, m_y_tvalid, pready, irq));
+        fail($sformatf(
+             "outputs in reset: s_fft_tready %0b m_chan_tvalid %0b m_y_tvalid %0b pready %0b irq %0b",
+             s_fft_tready,
+             m_chan_tvalid,
+             m_y_tvalid,
+             pready,
+             irq
+             ));
       fft_in_symbol = 1'b0;
-      chan_in_set = 1'b0;
-      y_in_symbol = 1'b0;
+      chan_in_set   = 1'b0;
+      y_in_symbol   = 1'b0;
       y_head_symbol = -1;
       set_queued_at = -1;
       symbol_queued_at.delete();
@@ -427,16 +476,23 @@ module tb_est_top;
 
       // Gaps while ready
       if (m_y_tready && !m_y_tvalid && y_in_symbol) y_gaps++;
-      if (m_chan_tready && !m_chan_tvalid && chan_in_set && dh_est_dpi_chan_peek(user, last, packet) && !last)
-      begin
+      if (m_chan_tready && !m_chan_tvalid && chan_in_set && dh_est_dpi_chan_peek(
+              user, last, packet
+          ) && !last) begin
         chan_gaps++;
         if (measure && chan_gaps <= 5)
-          $display("NOTE m_chan idle while ready before tone %0d column %0d of set %0d (cycle %0d)", user & 'hFFF,
-                   (user >> 12) & 7, packet, cycle);
+          $display(
+              "NOTE m_chan idle while ready before tone %0d column %0d of set %0d (cycle %0d)",
+              user & 'hFFF,
+              (user >> 12) & 7,
+              packet,
+              cycle
+          );
       end
       if (s_fft_tvalid && !s_fft_tready) begin
         fft_stalls++;
-        if (!fft_in_symbol && s_fft_tuser[12] && s_fft_tuser[13] && dh_est_dpi_next_ctx_busy()) ctx_waits++;
+        if (!fft_in_symbol && s_fft_tuser[12] && s_fft_tuser[13] && dh_est_dpi_next_ctx_busy())
+          ctx_waits++;
       end
 
       if (m_y_tvalid && m_y_tready) begin
@@ -473,9 +529,13 @@ module tb_est_top;
       // Watchdog: traffic pending and nothing moving
       if ((est_gen_pending() > 0 || s_fft_tvalid || dh_est_dpi_y_pending() > 0 ||
            dh_est_dpi_chan_pending() > 0) && cycle - last_progress > 4 * commit_timeout_reg + 50_000) begin
-        fail($sformatf("no progress for %0d cycles: %0d m_chan and %0d m_y beats expected, %0d input beats left",
-                       cycle - last_progress, dh_est_dpi_chan_pending(), dh_est_dpi_y_pending(),
-                       est_gen_pending()));
+        fail($sformatf(
+             "no progress for %0d cycles: %0d m_chan and %0d m_y beats expected, %0d input beats left",
+             cycle - last_progress,
+             dh_est_dpi_chan_pending(),
+             dh_est_dpi_y_pending(),
+             est_gen_pending()
+             ));
         last_progress = cycle;
       end
     end
@@ -508,10 +568,10 @@ module tb_est_top;
     penable <= 1'b0;
     #0.2;
     rdata = apb_rdata_q;
-    err = apb_err_q;
+    err   = apb_err_q;
     if (!rst_n) begin
       rdata = 'x;
-      err = 1'bx;
+      err   = 1'bx;
     end
   endtask
 
@@ -523,7 +583,8 @@ module tb_est_top;
   endtask
 
   // A write whose outcome the specification states directly, checked beside the model
-  task automatic expect_write(input logic [ADDR_W-1:0] addr, input logic [31:0] data, input bit refused);
+  task automatic expect_write(input logic [ADDR_W-1:0] addr, input logic [31:0] data,
+                              input bit refused);
     logic [31:0] rdata;
     logic err;
     apb(1'b1, addr, data, rdata, err);
@@ -531,15 +592,17 @@ module tb_est_top;
     if (addr == REG_COMMIT_TIMEOUT && !err) commit_timeout_reg = data[15:0];
   endtask
 
-  task automatic read_reg(input logic [ADDR_W-1:0] addr, output logic [31:0] data, input bit compare = 1'b1);
+  task automatic read_reg(input logic [ADDR_W-1:0] addr, output logic [31:0] data,
+                          input bit compare = 1'b1);
     logic err;
-    bit saved = apb_check_data;
+    bit   saved = apb_check_data;
     apb_check_data = compare;
     apb(1'b0, addr, 0, data, err);
     apb_check_data = saved;
   endtask
 
-  task automatic expect_read(input logic [ADDR_W-1:0] addr, input logic [31:0] value, input bit refused = 1'b0);
+  task automatic expect_read(input logic [ADDR_W-1:0] addr, input logic [31:0] value,
+                             input bit refused = 1'b0);
     logic [31:0] rdata;
     logic err;
     apb(1'b0, addr, 0, rdata, err);
@@ -553,8 +616,8 @@ module tb_est_top;
     for (int k = 0; k < N_TONES; k++) write_reg(REG_TMAP_DATA, est_gen_tmap_entry(k));
   endtask
 
-  task automatic configure(input int ctrl, input int taps, input int pilot_signs, input int pilot_cfg,
-                           input int loop_gain, input int noise_var);
+  task automatic configure(input int ctrl, input int taps, input int pilot_signs,
+                           input int pilot_cfg, input int loop_gain, input int noise_var);
     write_reg(REG_CTRL, ctrl);
     write_reg(REG_TAPS, taps);
     write_reg(REG_PILOT_SIGNS, pilot_signs);
@@ -656,7 +719,8 @@ module tb_est_top;
     repeat (2) @(posedge clk);
   endtask
 
-  task automatic traffic_knobs(input int gap, input int chan, input int chan_p, input int y, input int y_p);
+  task automatic traffic_knobs(input int gap, input int chan, input int chan_p, input int y,
+                               input int y_p);
     fft_gap_pct = gap;
     chan_mode = chan;
     chan_pct = chan_p;
@@ -689,8 +753,8 @@ module tb_est_top;
     repeat (2) @(posedge clk);
     run_test(test_name);
     if (measure) report_measurements();
-    $display("%s: %0d input beats, %0d m_chan beats, %0d m_y beats, %0d checks, %0d cycles", test_name,
-             fft_beats, chan_beats, y_beats, checks, cycle);
+    $display("%s: %0d input beats, %0d m_chan beats, %0d m_y beats, %0d checks, %0d cycles",
+             test_name, fft_beats, chan_beats, y_beats, checks, cycle);
     if (errors == 0 && checks > 0) $display("TEST PASSED %s", test_name);
     else $display("ERROR: test %s failed with %0d errors", test_name, errors);
     $finish;
