@@ -169,14 +169,14 @@ module dh_est_ingress
   logic                            held_d;
 
   // Beat checks
-  logic accept;
-  logic first_beat;
-  logic symbol_end;
-  logic tone_ok;
-  logic at_last_tone;
-  logic tlast_fault;
-  logic checking;
-  logic malformed_now;
+  logic                            accept;
+  logic                            first_beat;
+  logic                            symbol_end;
+  logic                            tone_ok;
+  logic                            at_last_tone;
+  logic                            tlast_fault;
+  logic                            checking;
+  logic                            malformed_now;
 
   assign first_beat    = !in_symbol_q;
   assign accept        = s_fft_tvalid_i && s_fft_tready_o;
@@ -188,10 +188,10 @@ module dh_est_ingress
   assign malformed_now = !checking || !tone_ok || tlast_fault;
 
   // Tone map copy: control state, reset to all null, so it sits in flops rather than a RAM
-  tone_info_t    [    N_TONES-1:0] tmap_q;
-  tone_info_t                      tmap_entry;
-  tone_info_t                      prefetch_q;
-  tone_info_t                      readback_q;
+  tone_info_t [N_TONES-1:0] tmap_q;
+  tone_info_t               tmap_entry;
+  tone_info_t               prefetch_q;
+  tone_info_t               readback_q;
 
   assign tmap_entry.noise = tmap_wr_i.entry.noise;
   assign tmap_entry.kind  = tmap_wr_i.entry.kind;
@@ -784,6 +784,30 @@ module dh_est_ingress
              (32'(data_fill_q) + 32'(push_count)) <= (DATA_DEPTH + ((data_pop) ? 1 : 0)))
   `DH_ASSERT(DataEntryContextBusy, push_valid_q[0] |-> ctx_busy_q[push_desc_q[0].ctx])
   `DH_ASSERT(DataEndAfterSymbol, push_valid_q[1] |-> push_desc_q[1].last)
+`ifndef SYNTHESIS
+  // Contexts whose end has been queued: nothing of theirs follows until they are taken again
+  logic [N_CTX-1:0] ended_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ended_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < 2; p++) begin
+        if (push_valid_q[p] && push_desc_q[p].last) begin
+          ended_q[push_desc_q[p].ctx] <= 1'b1;
+        end
+      end
+      if (take) begin
+        ended_q[next_ctx_q] <= 1'b0;
+      end
+    end
+  end
+
+  `DH_ASSERT(NothingAfterEnd0, push_valid_q[0] |-> !ended_q[push_desc_q[0].ctx])
+  `DH_ASSERT(
+      NothingAfterEnd1,
+      push_valid_q[1] |-> !ended_q[push_desc_q[1].ctx] && !(push_valid_q[0] && push_desc_q[0].last))
+`endif
   `DH_ASSERT_STABLE(TrainStable, train_valid_o, train_ready_i, train_desc_o)
   `DH_ASSERT_STABLE(DataStable, data_valid_o, data_ready_i, data_desc_o)
 
