@@ -442,7 +442,9 @@ module tb_est_top;
     int symbol;
     cycle++;
     if (in_reset) begin
-      if (s_fft_tready || m_chan_tvalid || m_y_tvalid || pready || irq)
+      // The first edge is left out: from a random start state with the internal reset already low, the
+      // flops of the units clear at that edge rather than at the falling edge of rst_ni
+      if (cycle > 1 && (s_fft_tready || m_chan_tvalid || m_y_tvalid || pready || irq))
         fail($sformatf(
              "outputs in reset: s_fft_tready %0b m_chan_tvalid %0b m_y_tvalid %0b pready %0b irq %0b",
              s_fft_tready,
