@@ -146,6 +146,17 @@ Most tests run in the 64-tone build (``4x4_t64``) for speed. Seeds are fixed in 
        first-symbol beat in the first cycle after reset, and an APB write cut by reset
    * - ``random_corner``
      - random maps, taps and settings, random and full-scale samples, random faults, random commit pulses
+   * - ``close_bad_packet``
+     - CMD.CLOSE after a first-symbol flag on a data symbol made the packet bad: its later symbols stay dropped
+       without NO_PACKET
+   * - ``restart_in_training``
+     - a new packet while the previous one has fewer than ``N_LTF`` training symbols: the unfinished packet is
+       discarded without a set or an event
+   * - ``empty_map``
+     - a map without data tones (sets and symbols without beats), then a map with pilots but no data tones
+   * - ``random_mix``
+     - 40 random rounds of packets, faults, settings, closes, commit styles and output pacing (three seeds,
+       also ``2x2_t64`` and ``8x8_t64``)
    * - ``full_size``
      - the 802.11ax 80 MHz map at 1,024 tones with 256-QAM and a phase ramp
 

@@ -691,6 +691,77 @@ task automatic test_random_corner();
   check_status();
 endtask
 
+// Maps without data tones: empty sets and data symbols without vectors, then pilots alone
+task automatic test_empty_map();
+  traffic_knobs(5, READY_RANDOM, 80, READY_RANDOM, 80);
+  default_config();
+  setup_map(MAP_EMPTY, TRAIN_ALL, 1, -1);
+  packets(1, 2, MOD_QPSK);
+  packets(1, 0, MOD_QPSK);
+  drain();
+  void'(est_gen_tmap(MAP_STANDARD, TRAIN_ALL, 1, -1));
+  for (int k = 0; k < N_TONES; k++)
+    if ((est_gen_tmap_entry(k) & 3) == 1)
+      void'(est_gen_set_tmap_entry(k, est_gen_tmap_entry(k) & 'h1C));
+  close_open_packet();
+  program_tmap();
+  packets(1, 3, MOD_QPSK, CHAN_TAPS, 30.0, 5.0);
+  drain();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  packets(1, 2, MOD_QPSK);
+  drain();
+  check_status();
+endtask
+
+// Random packets, faults, settings, closes and output pacing, many in a row
+task automatic test_random_mix();
+  int rounds = (N_TONES >= 1024) ? 6 : 40;
+  traffic_knobs(est_gen_random(30), READY_RANDOM, 30 + est_gen_random(70), READY_BURSTS,
+                20 + est_gen_random(60));
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  for (int round = 0; round < rounds; round++) begin
+    int choice = est_gen_random(12);
+    case (choice)
+      0: begin
+        configure(est_gen_random(32), 1 + est_gen_random(32'h7FFF_FFFF), est_gen_random(65536),
+                  (est_gen_random(256) << 16) | est_gen_random(127), est_gen_random(24
+                  ) | (est_gen_random(24) << 8), est_gen_random(65536));
+      end
+      1:
+      est_gen_symbol(est_gen_random(2) ? FLAG_TRAIN : 0, 0, RAW_RANDOM, 1 + est_gen_random(4),
+                     est_gen_random(N_TONES));
+      2: est_gen_symbol(FLAG_FIRST, tag_of(round), RAW_RANDOM, FAULT_NONE, 0);
+      3: begin
+        wait_input_done();
+        write_reg(REG_CMD, 1);
+      end
+      4: begin
+        commit_mode = est_gen_random(4);
+        commit_min  = 1 + est_gen_random(100);
+        commit_max  = commit_min + est_gen_random(200);
+      end
+      5: begin
+        for (int n = 0; n < 1 + est_gen_random(N_LTF); n++)
+        est_gen_symbol(FLAG_TRAIN | (n == 0 ? FLAG_FIRST : 0), tag_of(round), RAW_RANDOM,
+                       FAULT_NONE, 0);
+        est_gen_symbol(0, 0, RAW_RANDOM, FAULT_NONE, 0);
+      end
+      6:
+      traffic_knobs(est_gen_random(50), est_gen_random(3), 10 + est_gen_random(90), est_gen_random(3
+                    ), 5 + est_gen_random(95));
+      default:
+      packets(1, est_gen_random(6), est_gen_random(6), est_gen_random(3), 10.0 + est_gen_random(30),
+              est_gen_random(20) - 10.0, 0.01, 0.5);
+    endcase
+  end
+  commit_mode = COMMIT_PULSE;
+  commit_min  = 20;
+  commit_max  = 160;
+  drain(4_000_000);
+  check_status();
+endtask
+
 // Full-size map of the default build
 task automatic test_full_size();
   traffic_knobs(5, READY_RANDOM, 80, READY_RANDOM, 80);
@@ -786,6 +857,8 @@ task automatic run_test(input string name);
     "same_edge": test_same_edge();
     "random_corner": test_random_corner();
     "full_size": test_full_size();
+    "empty_map": test_empty_map();
+    "random_mix": test_random_mix();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
