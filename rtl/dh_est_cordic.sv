@@ -1,8 +1,8 @@
 // Pipelined CORDIC for the phase tracking and the data rotation.
 // Each operation picks rotation (turn (x, y) by an angle) or vectoring (angle of (x, y)) and runs one
-// iteration per stage after a stage that folds the operand into the first quadrant range, so an operation
-// can enter in every cycle and leaves CORDIC_LAT cycles later with its tag. The datapath is IN_W + 2 bits
-// wide, enough for the CORDIC gain on a full-scale operand in any direction, so results are exact.
+// iteration per stage after a stage that folds the operand into the first quadrant range. An operation can
+// enter in every cycle and leaves CORDIC_LAT cycles later from the last iteration's registers, with its tag.
+// The datapath is IN_W + 2 bits wide, enough for the CORDIC gain on a full-scale operand in any direction.
 `include "dh_assert.svh"
 
 module dh_est_cordic
@@ -48,13 +48,6 @@ module dh_est_cordic
   coord_t [     STAGES-1:0]              y_q;
   logic   [     STAGES-1:0][ANGLE_W-1:0] z_q;
   logic   [     STAGES-1:0][  TAG_W-1:0] tag_q;
-
-  // Output stage
-  logic                                  out_valid_q;
-  coord_t                                out_x_q;
-  coord_t                                out_y_q;
-  logic   [    ANGLE_W-1:0]              out_angle_q;
-  logic   [      TAG_W-1:0]              out_tag_q;
 
   // Quadrant fold
   logic   [    ANGLE_W-1:0]              angle_round;
@@ -110,11 +103,9 @@ module dh_est_cordic
   // Valid chain
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q     <= '0;
-      out_valid_q <= 1'b0;
+      valid_q <= '0;
     end else begin
-      valid_q     <= {valid_q[STAGES-2:0], in_valid_i};
-      out_valid_q <= valid_q[STAGES-1];
+      valid_q <= {valid_q[STAGES-2:0], in_valid_i};
     end
   end
 
@@ -166,26 +157,17 @@ module dh_est_cordic
     end
   end
 
-  // Output stage
-  always_ff @(posedge clk_i) begin
-    if (valid_q[STAGES-1]) begin
-      out_x_q     <= x_q[STAGES-1];
-      out_y_q     <= y_q[STAGES-1];
-      out_angle_q <= z_q[STAGES-1];
-      out_tag_q   <= tag_q[STAGES-1];
-    end
-  end
-
-  assign out_valid_o = out_valid_q;
-  assign out_x_o     = out_x_q;
-  assign out_y_o     = out_y_q;
-  assign out_angle_o = out_angle_q;
-  assign out_tag_o   = out_tag_q;
+  // The last iteration's registers are the result
+  assign out_valid_o = valid_q[STAGES-1];
+  assign out_x_o     = x_q[STAGES-1];
+  assign out_y_o     = y_q[STAGES-1];
+  assign out_angle_o = z_q[STAGES-1];
+  assign out_tag_o   = tag_q[STAGES-1];
 
   // Checks
   `DH_ASSERT_KNOWN(InValidKnown, in_valid_i)
   `DH_ASSERT_KNOWN(InOperandKnown, in_valid_i ? {in_vectoring_i, in_x_i, in_y_i, in_angle_i} : '0)
-  `DH_ASSERT(LatencyMatches, STAGES + 1 == CORDIC_LAT)
+  `DH_ASSERT(LatencyMatches, STAGES == CORDIC_LAT)
   `DH_COVER(VectoringLeftHalf, in_valid_i && in_vectoring_i && in_x_i < 0)
   `DH_COVER(RotationThirdQuadrant, in_valid_i && !in_vectoring_i && quadrant == 2'd2)
 

@@ -64,7 +64,7 @@ package dh_est_pkg;
 
   // CORDIC
   parameter int unsigned CORDIC_ITER = 18;
-  parameter int unsigned CORDIC_LAT = CORDIC_ITER + 2;
+  parameter int unsigned CORDIC_LAT = CORDIC_ITER + 1;
   parameter int signed CORDIC_X0 = 19898;
 
   // s_fft TUSER
