@@ -55,14 +55,14 @@ module dh_est_phase
   localparam int unsigned DK_W = TONE_AW + 1;
   localparam int unsigned TERM_W = ANGLE_W + DK_W;
   localparam int unsigned T_W = TERM_W + PILOT_IDX_W;
-  localparam int unsigned T_LO_W = 20;
-  localparam int unsigned T_HI_W = T_W - T_LO_W;
-  localparam int unsigned LO_W = T_LO_W + INVQ_W;
+  localparam int unsigned CHUNK_W = 13;
+  localparam int unsigned T_HI_W = T_W - 2 * CHUNK_W;
+  localparam int unsigned PART_W = CHUNK_W + INVQ_W;
   localparam int unsigned HI_W = T_HI_W + INVQ_W + 1;
   localparam int unsigned GAIN_PROD_W = T_W + INVQ_W + 1;
   localparam int unsigned GAIN_PRE_SHIFT = 17;
   localparam int unsigned GAIN_SHIFTED_W = GAIN_PROD_W - GAIN_PRE_SHIFT;
-  localparam int unsigned GAIN_STAGES = 5;
+  localparam int unsigned GAIN_STAGES = 6;
   localparam int unsigned SYMBOL_W = 16;
 
   typedef logic signed [CORR_W-1:0] corr_t;
@@ -158,13 +158,18 @@ module dh_est_phase
   norm_t                                                  r1_im_q;
   logic                                                   r1_minus_q;
   dk_t                                                    r1_dk_q;
-  angle_t                                                 r1_beta_q;
   logic                                                   r2_valid_q;
   logic             [   PILOT_IDX_W-1:0]                  r2_index_q;
   pilot_t                                                 r2_re_q;
   pilot_t                                                 r2_im_q;
   dk_t                                                    r2_dk_q;
-  angle_t                                                 r2_angle_q;
+  angle_t                                                 r2_beta_q;
+  logic                                                   r3_valid_q;
+  logic             [   PILOT_IDX_W-1:0]                  r3_index_q;
+  pilot_t                                                 r3_re_q;
+  pilot_t                                                 r3_im_q;
+  dk_t                                                    r3_dk_q;
+  angle_t                                                 r3_angle_q;
 
   // CORDIC
   logic                                                   cordic_valid;
@@ -200,9 +205,12 @@ module dh_est_phase
   logic signed      [        TERM_W-1:0]                  t2_term_q;
   logic signed      [           T_W-1:0]                  t_sum_q;
   logic             [   GAIN_STAGES-1:0]                  gain_pipe_q;
-  logic             [          LO_W-1:0]                  g1_lo_q;
+  logic             [        PART_W-1:0]                  g1_lo_q;
+  logic             [        PART_W-1:0]                  g1_mid_q;
   logic signed      [          HI_W-1:0]                  g1_hi_q;
-  logic signed      [   GAIN_PROD_W-1:0]                  g2_prod_q;
+  logic             [        PART_W-1:0]                  g2_lo_q;
+  logic signed      [   GAIN_PROD_W-1:0]                  g2_upper_q;
+  logic signed      [   GAIN_PROD_W-1:0]                  g3_prod_q;
   logic signed      [GAIN_SHIFTED_W-1:0]                  g3_shifted_q;
   logic signed      [GAIN_SHIFTED_W-1:0]                  g4_rounded_q;
   logic signed      [GAIN_SHIFTED_W-1:0]                  g4_rounded;
@@ -396,9 +404,11 @@ module dh_est_phase
       sign_index_q  <= '0;
       r1_valid_q    <= 1'b0;
       r2_valid_q    <= 1'b0;
+      r3_valid_q    <= 1'b0;
     end else begin
       r1_valid_q <= (state_q == ST_DEROTATE);
       r2_valid_q <= r1_valid_q;
+      r3_valid_q <= r2_valid_q;
       if (take) begin
         issue_count_q <= '0;
         sign_index_q  <= sign_start;
@@ -416,14 +426,20 @@ module dh_est_phase
       r1_im_q    <= NORM_W'(corr_im >>> norm_shift);
       r1_minus_q <= polarity_minus ^ cfg.pilot_signs[sign_index_q];
       r1_dk_q    <= corr_dk;
-      r1_beta_q  <= ANGLE_W'(TERM_W'($signed(slope_pred_q)) * TERM_W'(corr_dk));
     end
     if (r1_valid_q) begin
       r2_index_q <= r1_index_q;
       r2_re_q    <= r1_minus_q ? -PILOT_W'(r1_re_q) : PILOT_W'(r1_re_q);
       r2_im_q    <= r1_minus_q ? -PILOT_W'(r1_im_q) : PILOT_W'(r1_im_q);
       r2_dk_q    <= r1_dk_q;
-      r2_angle_q <= neg_phase_pred_q - r1_beta_q;
+      r2_beta_q  <= ANGLE_W'(TERM_W'($signed(slope_pred_q)) * TERM_W'(r1_dk_q));
+    end
+    if (r2_valid_q) begin
+      r3_index_q <= r2_index_q;
+      r3_re_q    <= r2_re_q;
+      r3_im_q    <= r2_im_q;
+      r3_dk_q    <= r2_dk_q;
+      r3_angle_q <= neg_phase_pred_q - r2_beta_q;
     end
   end
 
@@ -436,14 +452,14 @@ module dh_est_phase
   always_comb begin
     cordic_valid     = 1'b0;
     cordic_vectoring = 1'b0;
-    cordic_x         = SUM_W'(r2_re_q);
-    cordic_y         = SUM_W'(r2_im_q);
-    cordic_angle     = r2_angle_q;
+    cordic_x         = SUM_W'(r3_re_q);
+    cordic_y         = SUM_W'(r3_im_q);
+    cordic_angle     = r3_angle_q;
     cordic_tag.op    = OP_DEROTATE;
-    cordic_tag.index = r2_index_q;
+    cordic_tag.index = r3_index_q;
     cordic_tag.zero  = 1'b0;
-    cordic_tag.dk    = r2_dk_q;
-    if (r2_valid_q) begin
+    cordic_tag.dk    = r3_dk_q;
+    if (r3_valid_q) begin
       cordic_valid = 1'b1;
     end else if (derotated) begin
       cordic_valid     = 1'b1;
@@ -567,8 +583,8 @@ module dh_est_phase
     end
   end
 
-  // e1 = sat(rnd(T invQ, b + 17), 24): the product in two halves, then rnd(x, s) as
-  // (asr(x, s - 1) + 1) >> 1 so that the rounding add is on the narrow shifted value
+  // e1 = sat(rnd(T invQ, b + 17), 24): the product in three 13-bit slices of T, summed over two stages,
+  // then rnd(x, s) as (asr(x, s - 1) + 1) >> 1 so that the rounding add is on the narrow shifted value
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gain_pipe_q <= '0;
@@ -583,22 +599,28 @@ module dh_est_phase
 
   always_ff @(posedge clk_i) begin
     if (state_q == ST_SLOPE) begin
-      g1_lo_q <= LO_W'(t_sum_q[T_LO_W-1:0]) * LO_W'(inv_q_q[sym_ctx_q]);
-      g1_hi_q <= HI_W'($signed(t_sum_q[T_W-1:T_LO_W])) * HI_W'($signed({1'b0, inv_q_q[sym_ctx_q]}));
+      g1_lo_q <= PART_W'(t_sum_q[CHUNK_W-1:0]) * PART_W'(inv_q_q[sym_ctx_q]);
+      g1_mid_q <= PART_W'(t_sum_q[2*CHUNK_W-1:CHUNK_W]) * PART_W'(inv_q_q[sym_ctx_q]);
+      g1_hi_q <= HI_W'($signed(
+          t_sum_q[T_W-1:2*CHUNK_W]
+      )) * HI_W'($signed(
+          {1'b0, inv_q_q[sym_ctx_q]}
+      ));
     end
     if (gain_pipe_q[0]) begin
-      g2_prod_q <= {
-        (GAIN_PROD_W - T_LO_W)'(g1_hi_q) + (GAIN_PROD_W - T_LO_W)'(g1_lo_q[LO_W-1:T_LO_W]),
-        g1_lo_q[T_LO_W-1:0]
-      };
+      g2_lo_q    <= g1_lo_q;
+      g2_upper_q <= (GAIN_PROD_W'(g1_hi_q) <<< CHUNK_W) + GAIN_PROD_W'({1'b0, g1_mid_q});
     end
     if (gain_pipe_q[1]) begin
-      g3_shifted_q <= GAIN_SHIFTED_W'(g2_prod_q >>> GAIN_PRE_SHIFT) >>> (q_bits_q[sym_ctx_q] - 1'b1);
+      g3_prod_q <= (g2_upper_q <<< CHUNK_W) + GAIN_PROD_W'({1'b0, g2_lo_q});
     end
     if (gain_pipe_q[2]) begin
-      g4_rounded_q <= g4_rounded;
+      g3_shifted_q <= GAIN_SHIFTED_W'(g3_prod_q >>> GAIN_PRE_SHIFT) >>> (q_bits_q[sym_ctx_q] - 1'b1);
     end
     if (gain_pipe_q[3]) begin
+      g4_rounded_q <= g4_rounded;
+    end
+    if (gain_pipe_q[4]) begin
       if (g4_rounded_q > GAIN_SHIFTED_W'((1 << (ANGLE_W - 1)) - 1)) begin
         slope_error_q <= ANGLE_W'((1 << (ANGLE_W - 1)) - 1);
       end else if (g4_rounded_q < -GAIN_SHIFTED_W'(1 << (ANGLE_W - 1))) begin
@@ -689,7 +711,7 @@ module dh_est_phase
       start && seen_symbol_q[data_desc_i.ctx] |-> data_desc_i.symbol > last_symbol_q[data_desc_i.ctx])
 
   // The schedule never offers the CORDIC two operations at once
-  `DH_ASSERT(OneCordicOperation, $onehot0({r2_valid_q, derotated, sum_issue}))
+  `DH_ASSERT(OneCordicOperation, $onehot0({r3_valid_q, derotated, sum_issue}))
   `DH_ASSERT(
       DerotatedFits,
       derotated |-> (cordic_out_x == CORDIC_OUT_W'(pilot_re)) && (cordic_out_y == CORDIC_OUT_W'(pilot_im)))

@@ -108,6 +108,8 @@ module dh_est_phase_pilots
   logic         [   TABLE_AW-1:0]                  table_waddr;
   pilot_entry_t                                    table_wdata;
   pilot_entry_t                                    table_rdata;
+  pilot_entry_t                                    table_q;
+  dk_t                                             table_dk_q;
   logic                                            arrive;
   logic         [PILOT_IDX_W-1:0]                  arrive_index;
 
@@ -235,8 +237,9 @@ module dh_est_phase_pilots
     rd_pipe_index_q <= {rd_pipe_index_q[SLOT_RD_LAT-2:0], PILOT_IDX_W'(read_count_q)};
   end
 
-  assign table_re         = rd_pipe_q[SLOT_RD_LAT-2];
-  assign table_raddr      = {ctx_q, rd_pipe_index_q[SLOT_RD_LAT-2]};
+  // The table word is registered before the products, so the table is read one cycle earlier
+  assign table_re         = rd_pipe_q[SLOT_RD_LAT-3];
+  assign table_raddr      = {ctx_q, rd_pipe_index_q[SLOT_RD_LAT-3]};
   assign table_waddr      = {pilot_wr_i.ctx, pilot_wr_i.index};
   assign table_wdata.tone = pilot_wr_i.tone;
   assign table_wdata.gref = pilot_wr_i.gref;
@@ -253,6 +256,13 @@ module dh_est_phase_pilots
       .raddr_i(table_raddr),
       .rdata_o(table_rdata)
   );
+
+  always_ff @(posedge clk_i) begin
+    if (rd_pipe_q[SLOT_RD_LAT-2]) begin
+      table_q    <= table_rdata;
+      table_dk_q <= $signed({1'b0, table_rdata.tone}) - $signed({1'b0, kbar_q});
+    end
+  end
 
   assign arrive       = rd_pipe_q[SLOT_RD_LAT-1];
   assign arrive_index = rd_pipe_index_q[SLOT_RD_LAT-1];
@@ -272,12 +282,12 @@ module dh_est_phase_pilots
 
   always_ff @(posedge clk_i) begin
     if (arrive) begin
-      p1_dk_q <= $signed({1'b0, table_rdata.tone}) - $signed({1'b0, kbar_q});
+      p1_dk_q <= table_dk_q;
       for (int r = 0; r < N_ANT; r++) begin
-        prod_q[r][0] <= gref_t'(table_rdata.gref[r][0]) * rd_data_i.samples[r].re;
-        prod_q[r][1] <= gref_t'(table_rdata.gref[r][1]) * rd_data_i.samples[r].im;
-        prod_q[r][2] <= gref_t'(table_rdata.gref[r][0]) * rd_data_i.samples[r].im;
-        prod_q[r][3] <= gref_t'(table_rdata.gref[r][1]) * rd_data_i.samples[r].re;
+        prod_q[r][0] <= gref_t'(table_q.gref[r][0]) * rd_data_i.samples[r].re;
+        prod_q[r][1] <= gref_t'(table_q.gref[r][1]) * rd_data_i.samples[r].im;
+        prod_q[r][2] <= gref_t'(table_q.gref[r][0]) * rd_data_i.samples[r].im;
+        prod_q[r][3] <= gref_t'(table_q.gref[r][1]) * rd_data_i.samples[r].re;
       end
     end
     if (corr_pipe_q[0]) begin
@@ -379,7 +389,7 @@ module dh_est_phase_pilots
   `DH_ASSERT(StartWhileIdle, start_i |-> state_q == ST_IDLE)
   `DH_ASSERT(StartWithPilots, start_i |-> start_n_pilots_i != '0)
   `DH_ASSERT(TakeWhenDone, take_i |-> state_q == ST_DONE)
-  `DH_ASSERT(PilotToneMatches, arrive |-> rd_data_i.tone == table_rdata.tone)
+  `DH_ASSERT(PilotToneMatches, arrive |-> rd_data_i.tone == table_q.tone)
   `DH_ASSERT(NoCountBeyondPilots, mag_valid_q |-> corr_count_q < n_pilots_q)
 
 endmodule

@@ -137,6 +137,11 @@ module dh_est_rotate
   logic signed     [       DK_W-1:0]                arrive_dk;
 
   // Angle stages
+  logic                                             k_valid_q;
+  beat_t                                            k_beat_q;
+  angle_t                                           k_neg_phase_q;
+  angle_t                                           k_slope_q;
+  logic signed     [       DK_W-1:0]                k_dk_q;
   logic                                             a_valid_q;
   beat_t                                            a_beat_q;
   angle_t                                           a_neg_phase_q;
@@ -325,26 +330,44 @@ module dh_est_rotate
   assign arrive_info = rd_info_q[SLOT_RD_LAT-1];
   assign arrive_dk   = $signed({1'b0, rd_data_i.tone}) - $signed({1'b0, arrive_info.kbar});
 
+  // Tone offset k - kbar
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      k_valid_q <= 1'b0;
+    end else begin
+      k_valid_q <= arrive;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (arrive) begin
+      k_beat_q.ctx     <= arrive_info.ctx;
+      k_beat_q.last    <= arrive_info.last;
+      k_beat_q.tag     <= arrive_info.tag;
+      k_beat_q.tone    <= rd_data_i.tone;
+      k_beat_q.samples <= rd_data_i.samples;
+      k_neg_phase_q    <= arrive_info.neg_phase;
+      k_slope_q        <= arrive_info.slope;
+      k_dk_q           <= arrive_dk;
+    end
+  end
+
   // theta = phi + delta (k - kbar), turned into the CORDIC's angle -theta
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       a_valid_q <= 1'b0;
       b_valid_q <= 1'b0;
     end else begin
-      a_valid_q <= arrive;
+      a_valid_q <= k_valid_q;
       b_valid_q <= a_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (arrive) begin
-      a_beat_q.ctx     <= arrive_info.ctx;
-      a_beat_q.last    <= arrive_info.last;
-      a_beat_q.tag     <= arrive_info.tag;
-      a_beat_q.tone    <= rd_data_i.tone;
-      a_beat_q.samples <= rd_data_i.samples;
-      a_neg_phase_q    <= arrive_info.neg_phase;
-      a_prod_q         <= ANGLE_W'(PROD_W'($signed(arrive_info.slope)) * PROD_W'(arrive_dk));
+    if (k_valid_q) begin
+      a_beat_q      <= k_beat_q;
+      a_neg_phase_q <= k_neg_phase_q;
+      a_prod_q      <= ANGLE_W'(PROD_W'($signed(k_slope_q)) * PROD_W'(k_dk_q));
     end
     if (a_valid_q) begin
       b_beat_q  <= a_beat_q;
@@ -470,7 +493,7 @@ module dh_est_rotate
       CosineFits,
       cordic_valid |-> (cordic_x == COS_OUT_W'(cos_val)) && (cordic_y == COS_OUT_W'(sin_val)))
   `DH_ASSERT(ToneInSymbol, issue |-> {1'b0, addr_q} < cur_n_data_q)
-  `DH_ASSERT(TonesAscending, arrive && !arrive_info.first |-> rd_data_i.tone > a_beat_q.tone)
+  `DH_ASSERT(TonesAscending, arrive && !arrive_info.first |-> rd_data_i.tone > k_beat_q.tone)
   `DH_COVER(CommitReleases, set_state_q[0] == SET_COMMIT && commit_i)
   `DH_COVER(TimeoutReleases, timeout_q)
   `DH_COVER(EmptySet, set_sent_i && set_empty_i)
