@@ -353,21 +353,27 @@ module tb_est_channel;
     end
   endtask
 
-  // Settings
+  // Settings: the tap sets go round every tap length, the register default, full scale and a zero centre
+  int setting_count;
+
   function automatic setting_t random_setting(input int sample_mode);
     setting_t s;
-    s.smooth = ($urandom_range(3) != 0);
+    int       choice;
+    choice = setting_count % 8;
+    setting_count++;
+    s.smooth = (choice != 7);
     s.noise_reg = ($urandom_range(4) == 0);
     s.noise_var = 16'($urandom);
     s.stream_signs = N_ANT'($urandom);
     s.sample_mode = sample_mode;
-    case ($urandom_range(6))
-      0: s.taps = {8'd0, 8'd0, 8'd0, 8'($urandom_range(255, 1))};
-      1: s.taps = {8'd0, 8'd0, 8'($urandom), 8'($urandom_range(255, 1))};
-      2: s.taps = {8'd0, 8'($urandom), 8'($urandom), 8'($urandom)};
-      3: s.taps = {8'd255, 8'd255, 8'd255, 8'd255};
-      4: s.taps = {8'($urandom_range(255, 1)), 8'd0, 8'd0, 8'd0};
-      5: s.taps = {8'd1, 8'd2, 8'd3, 8'd4};
+    case (choice)
+      0: s.taps = {8'($urandom_range(255, 1)), 8'($urandom), 8'($urandom), 8'($urandom)};
+      1: s.taps = {8'd0, 8'd0, 8'd0, 8'($urandom_range(255, 1))};
+      2: s.taps = {8'd0, 8'd0, 8'($urandom_range(255, 1)), 8'($urandom_range(255, 1))};
+      3: s.taps = {8'd0, 8'($urandom_range(255, 1)), 8'($urandom), 8'($urandom_range(255, 1))};
+      4: s.taps = {8'd255, 8'd255, 8'd255, 8'd255};
+      5: s.taps = {8'($urandom_range(255, 1)), 8'($urandom), 8'($urandom), 8'd0};
+      6: s.taps = {8'd1, 8'd2, 8'd3, 8'd4};
       default: s.taps = {8'($urandom), 8'($urandom), 8'($urandom), 8'($urandom)};
     endcase
     if (s.taps == '0) begin
@@ -620,7 +626,8 @@ module tb_est_channel;
     busy[p.ctx] = 1'b1;
     free_at[p.ctx] = 0;
     order[p.ctx] = ++opened;
-    ctx_cfg[p.ctx] <= p.cfg;
+    // Written at once: no group of this context is in flight, and the group below must find it
+    ctx_cfg[p.ctx] = p.cfg;
     group_q.push_back(p);
   endtask
 
@@ -635,6 +642,7 @@ module tb_est_channel;
       waiting_first <= 1'b0;
     end else begin
       if (train_valid && train_ready) begin
+        check(ctx_cfg[train_desc.ctx] == group_q[0].cfg, "configuration snapshot not in place");
         if ((active_q.size() == 0) && (ready_percent == 100)) begin
           present_cycle <= cycle;
           waiting_first <= 1'b1;
@@ -977,7 +985,7 @@ module tb_est_channel;
     int seed;
     int packets;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
-    if (!$value$plusargs("packets=%d", packets)) packets = 6;
+    if (!$value$plusargs("packets=%d", packets)) packets = 8;
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
     end
@@ -989,6 +997,7 @@ module tb_est_channel;
     m_chan_tready = 1'b0;
     ready_percent = 100;
     hold_enable = 0;
+    setting_count = 0;
     slot_owned = '0;
     busy[0] = 1'b0;
     busy[1] = 1'b0;
