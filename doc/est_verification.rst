@@ -45,7 +45,8 @@ guard nulls marked as noise tones, and an 802.11n 20 MHz style map at 64 tones),
 L_k = +-1 over the P matrix, QAM data from BPSK to 1024-QAM, pilots with the programmed polarity, pattern,
 rotation and stream signs, a flat, three-tap or per-tone random channel, noise at a given SNR and a phase
 ramp with a growing slope and a random walk. It also writes raw symbols with random, zero or full-scale
-samples and with tone order or TLAST faults.
+samples and with tone order or TLAST faults. The flags and tag of every beat but a symbol's first are random,
+because the estimator ignores them.
 
 The bench has:
 
@@ -144,6 +145,8 @@ Most tests run in the 64-tone build (``4x4_t64``) for speed. Seeds are fixed in 
    * - ``reset``
      - reset in training and with vectors waiting, the input resuming mid-symbol, an APB access phase and a
        first-symbol beat in the first cycle after reset, and an APB write cut by reset
+   * - ``apb_unaligned``
+     - APB addresses that are not a multiple of four read zero and are refused
    * - ``random_corner``
      - random maps, taps and settings, random and full-scale samples, random faults, random commit pulses
    * - ``close_bad_packet``
@@ -173,6 +176,5 @@ Not covered
 -----------
 
 The bench does not place a STATUS event and a STATUS write on the same edge, a COMMIT_TIMEOUT write on a
-set's TLAST edge, a CMD.CLOSE write on the edge of a symbol's first or last beat, or an APB address that is not
-a multiple of four. The accuracy targets against the float model and the end-to-end tests with the detector
+set's TLAST edge, or a CMD.CLOSE write on the edge of a symbol's first or last beat. The accuracy targets against the float model and the end-to-end tests with the detector
 attached are outside this bench.

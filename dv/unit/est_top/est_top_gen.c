@@ -310,6 +310,11 @@ static void make_channel(int kind, double amplitude) {
   }
 }
 
+/* Flags and tag of a beat other than a symbol's first, which the estimator ignores: random */
+static uint32_t other_beat_flags(void) {
+  return (uint32_t)(next_random() & 0xFFFFF000u) & ~(uint32_t)(0xFFFFFFFFu << (DH_EST_FFT_TAG_SHIFT + 16));
+}
+
 /* One symbol: x[k][s] is sent on stream s, y = H x e^(j phase(k)) + noise */
 static void emit_symbol(double x_re[N_TONES][N_ANT], double x_im[N_TONES][N_ANT], double noise_rms, double phase,
                         double slope, uint32_t flags) {
@@ -332,7 +337,7 @@ static void emit_symbol(double x_re[N_TONES][N_ANT], double x_im[N_TONES][N_ANT]
       b.re[r] = clamp16((re * c - im * sn + noise_rms * gaussian()) * 4096.0);
       b.im[r] = clamp16((re * sn + im * c + noise_rms * gaussian()) * 4096.0);
     }
-    b.tuser = (uint32_t)k | (k == 0 ? flags : (flags & ~(uint32_t)DH_EST_FFT_FIRST));
+    b.tuser = (uint32_t)k | (k == 0 ? flags : other_beat_flags());
     b.last = k == N_TONES - 1;
     push(&b);
   }
@@ -427,8 +432,7 @@ void est_gen_symbol(int flags, int tag, int source, int fault, int position) {
     if (fault == FAULT_FIRST_TONE) {
       tone = k + 1;
     }
-    b.tuser = ((uint32_t)tone & DH_EST_FFT_TONE_MASK) | tag_bits |
-              (k == 0 ? (uint32_t)flags : ((uint32_t)flags & ~(uint32_t)DH_EST_FFT_FIRST));
+    b.tuser = ((uint32_t)tone & DH_EST_FFT_TONE_MASK) | (k == 0 ? tag_bits | (uint32_t)flags : other_beat_flags());
     b.last = k == beats - 1;
     if (fault == FAULT_TONE_ORDER || fault == FAULT_FIRST_TONE) {
       b.last = k == N_TONES - 1;

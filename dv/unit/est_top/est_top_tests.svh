@@ -655,6 +655,16 @@ task automatic test_registers();
   check_status();
 endtask
 
+// Addresses that are not a multiple of four are not mapped
+task automatic test_apb_unaligned();
+  expect_read('h001, 0, 1'b1);
+  expect_read('h00E, 0, 1'b1);
+  expect_write('h00D, 'h00, 1'b1);
+  expect_write('h016, 'h00, 1'b1);
+  expect_read(REG_CTRL, 'h1D);
+  expect_read(REG_TAPS, 'h01020304);
+endtask
+
 // Purely random samples: random maps, taps and settings, saturation, and random faults
 task automatic test_random_corner();
   traffic_knobs(15, READY_RANDOM, 60, READY_RANDOM, 60);
@@ -859,6 +869,7 @@ task automatic run_test(input string name);
     "full_size": test_full_size();
     "empty_map": test_empty_map();
     "random_mix": test_random_mix();
+    "apb_unaligned": test_apb_unaligned();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
