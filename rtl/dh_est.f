@@ -12,6 +12,7 @@ rtl/dh_est_regs.sv
 rtl/dh_est_ingress.sv
 rtl/dh_est_slots.sv
 rtl/dh_est_channel_tmap.sv
+rtl/dh_est_channel_scan.sv
 rtl/dh_est_channel_fifo.sv
 rtl/dh_est_channel_noise.sv
 rtl/dh_est_channel_recip.sv

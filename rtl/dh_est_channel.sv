@@ -1,9 +1,8 @@
 // Channel pass: reads a packet's training slots together tone by tone, forms the LS sums, smooths them
 // over a seven-tone window, normalizes each tone by its weight sum and sends the data tones on m_chan,
 // one column per beat. Pilot tones go through the same column datapath into the pilot references, and the
-// slope constants and the noise variance are formed by sequential dividers beside the scan. Reads run
-// ahead into a small lookahead buffer and columns are issued only against output credits, so nothing in
-// the datapath stalls and m_chan alone paces the pass.
+// slope constants and the noise variance are formed by sequential dividers beside the scan. Columns are
+// issued only against output credits, so nothing in the datapath stalls and m_chan alone paces the pass.
 `include "dh_assert.svh"
 
 module dh_est_channel
@@ -55,8 +54,6 @@ module dh_est_channel
 
   localparam int unsigned OUT_DEPTH = COLUMN_LAT + 2;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned LOOK_COUNT_W = $clog2(LOOKAHEAD + 1);
-  localparam int unsigned READ_STAGES = SLOT_RD_LAT;
 
   typedef enum logic [2:0] {
     PASS_IDLE,
@@ -72,23 +69,6 @@ module dh_est_channel
     logic [TONE_AW-1:0] tone;
     dh_est_samples_t    samples;
   } beat_t;
-
-  // Read path stage: one scan step on its way from the request to the lookahead buffer
-  typedef struct packed {
-    logic              valid;
-    logic              in_band;
-    logic              last;
-    logic [STEP_W-1:0] step;
-    logic              trained;
-    logic              negate;
-    dh_est_kind_e      centre_kind;
-  } read_meta_t;
-
-  if (SLOT_RD_LAT != 3) begin : g_latency_check
-    $error(
-        "dh_est_channel forms the weight constants in three cycles, SLOT_RD_LAT is %0d", SLOT_RD_LAT
-    );
-  end
 
   // Pass state
   pass_state_e                              state_q;
@@ -113,33 +93,33 @@ module dh_est_channel
   assign train_ready_o = (state_q == PASS_IDLE);
   assign pass_start = train_valid_i && train_ready_o;
 
-  // Tone map copy
-  logic          [       TONE_AW:0] tmap_n_data;
-  dh_est_kind_e                     map_kind;
-  dh_est_train_e                    map_train;
-  logic                             read_issue;
-  logic          [      STEP_W-1:0] issue_step_q;
-  logic          [LOOK_COUNT_W-1:0] look_credit_q;
-  logic                             issue_in_band;
+  // Scan of the training slots
+  logic  [TONE_AW:0] tmap_n_data;
+  logic              look_valid;
+  step_t             look_head;
+  logic              shift;
 
-  assign issue_in_band = (issue_step_q < STEP_W'(N_TONES));
-  assign read_issue = (state_q == PASS_SCAN) && (issue_step_q < STEP_W'(STEPS))
-      && (look_credit_q != '0);
-
-  dh_est_channel_tmap u_tmap (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .tmap_wr_i   (tmap_wr_i),
-      .tmap_train_o(tmap_train_o),
-      .rd_en_i     (read_issue && issue_in_band),
-      .rd_addr_i   (TONE_AW'(issue_step_q)),
-      .rd_kind_o   (map_kind),
-      .rd_train_o  (map_train),
-      .n_data_o    (tmap_n_data)
+  dh_est_channel_scan u_scan (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (pass_start),
+      .active_i      (state_q == PASS_SCAN),
+      .slots_i       (slots_q),
+      .taps_i        (taps_q),
+      .tmap_wr_i     (tmap_wr_i),
+      .tmap_train_o  (tmap_train_o),
+      .n_data_o      (tmap_n_data),
+      .rd_en_o       (rd_en_o),
+      .rd_index_o    (rd_index_o),
+      .rd_addr_o     (rd_addr_o),
+      .rd_data_i     (rd_data_i),
+      .slot_release_o(slot_release_o),
+      .step_valid_o  (look_valid),
+      .step_o        (look_head),
+      .pop_i         (shift)
   );
 
   // Pass control
-  logic shift;
   logic shifted_last_q;
   logic packet_seen;
 
@@ -229,178 +209,6 @@ module dh_est_channel
       noise_q       <= noise_value;
     end
   end
-
-  // Read requests, each against a lookahead entry
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_step_q  <= '0;
-      look_credit_q <= '0;
-    end else if (pass_start) begin
-      issue_step_q  <= '0;
-      look_credit_q <= LOOK_COUNT_W'(LOOKAHEAD);
-    end else begin
-      if (read_issue) begin
-        issue_step_q <= issue_step_q + 1'b1;
-      end
-      look_credit_q <= look_credit_q - LOOK_COUNT_W'(read_issue) + LOOK_COUNT_W'(shift);
-    end
-  end
-
-  assign rd_en_o    = read_issue && issue_in_band;
-  assign rd_index_o = slots_q;
-  assign rd_addr_o  = TONE_AW'(issue_step_q);
-
-  // Read path: training values and histories, weight sum, normalization
-  read_meta_t   [READ_STAGES:1] meta_q;
-  logic         [   WINDOW-1:0] trained_hist_q;
-  dh_est_kind_e [  HALF_TAPS:0] kind_hist_q;
-  logic         [   WSUM_W-1:0] weight_sum_q;
-  logic                         map_trained;
-  dh_est_kind_e                 map_kind_in_band;
-
-  assign map_trained = meta_q[1].in_band && (map_train != DH_EST_TRAIN_NONE);
-  assign map_kind_in_band = meta_q[1].in_band ? map_kind : DH_EST_KIND_NULL;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      meta_q         <= '0;
-      trained_hist_q <= '0;
-      kind_hist_q    <= '{default: DH_EST_KIND_NULL};
-      weight_sum_q   <= '0;
-    end else if (pass_start) begin
-      meta_q         <= '0;
-      trained_hist_q <= '0;
-      kind_hist_q    <= '{default: DH_EST_KIND_NULL};
-    end else begin
-      // Stage 1: the request
-      meta_q[1] <= '{
-          valid: read_issue,
-          in_band: issue_in_band,
-          last: (issue_step_q == STEP_W'(STEPS - 1)),
-          step: issue_step_q,
-          trained: 1'b0,
-          negate: 1'b0,
-          centre_kind: DH_EST_KIND_NULL
-      };
-
-      // Stage 2: tone map entry, histories
-      meta_q[2] <= meta_q[1];
-      meta_q[2].trained <= map_trained;
-      meta_q[2].negate <= (map_train == DH_EST_TRAIN_MINUS);
-      if (meta_q[1].valid) begin
-        trained_hist_q <= {trained_hist_q[WINDOW-2:0], map_trained};
-        kind_hist_q    <= {kind_hist_q[HALF_TAPS-1:0], map_kind_in_band};
-      end
-
-      // Stage 3: weight sum of the tone HALF_TAPS behind
-      meta_q[3] <= meta_q[2];
-      meta_q[3].centre_kind <= kind_hist_q[HALF_TAPS];
-      if (meta_q[2].valid) begin
-        weight_sum_q <= weight_sum(trained_hist_q, taps_q);
-      end
-    end
-  end
-
-  // D = sum of c_|j| over the trained tones of the window; history bit i is tone t - i
-  function automatic logic [WSUM_W-1:0] weight_sum(input logic [WINDOW-1:0] trained,
-                                                   input logic [3:0][TAP_W-1:0] taps);
-    logic [WSUM_W-1:0] sum;
-    sum = trained[HALF_TAPS] ? WSUM_W'(taps[0]) : '0;
-    for (int unsigned i = 1; i <= HALF_TAPS; i++) begin
-      if (trained[HALF_TAPS-i]) begin
-        sum = sum + WSUM_W'(taps[i]);
-      end
-      if (trained[HALF_TAPS+i]) begin
-        sum = sum + WSUM_W'(taps[i]);
-      end
-    end
-    return sum;
-  endfunction
-
-  // Normalization: e = 10 - floor(log2 D), Dn = D 2^e, and the reciprocal's start
-  function automatic centre_t normalize(input logic [WSUM_W-1:0] sum);
-    centre_t               centre;
-    logic    [SHIFT_W-1:0] shift_amount;
-    logic    [ WSUM_W-1:0] divisor;
-    shift_amount = '0;
-    for (int unsigned i = 0; i < WSUM_W; i++) begin
-      if (sum[i]) begin
-        shift_amount = SHIFT_W'(WSUM_W - 1 - i);
-      end
-    end
-    divisor          = sum << shift_amount;
-    centre           = '0;
-    centre.zero      = (sum == '0);
-    centre.shift     = centre.zero ? '0 : shift_amount;
-    centre.divisor   = divisor;
-    centre.divisor3  = (WSUM_W + 2)'(divisor) + (WSUM_W + 2)'({divisor, 1'b0});
-    centre.remainder = WSUM_W'((WSUM_W + 1)'(1) << WSUM_W) - divisor;
-    centre.exact     = (divisor == (WSUM_W'(1) << (WSUM_W - 1)));
-    return centre;
-  endfunction
-
-  step_t               step_in;
-  logic  [TONE_AW-1:0] centre_step;
-
-  assign centre_step = TONE_AW'(meta_q[READ_STAGES].step - STEP_W'(HALF_TAPS));
-
-  always_comb begin
-    step_in = '0;
-    step_in.last = meta_q[READ_STAGES].last;
-    step_in.trained = meta_q[READ_STAGES].trained;
-    step_in.pre = ls_first(slot_samples(rd_data_i), meta_q[READ_STAGES].negate);
-    step_in.centre = normalize(weight_sum_q);
-    step_in.centre.valid = (meta_q[READ_STAGES].step >= STEP_W'(HALF_TAPS));
-    step_in.centre.kind = step_in.centre.valid ? meta_q[READ_STAGES].centre_kind : DH_EST_KIND_NULL;
-    step_in.centre.tone = centre_step;
-  end
-
-  function automatic dh_est_samples_t [N_LTF-1:0] slot_samples(
-      input dh_est_slot_word_t [N_LTF-1:0] words);
-    dh_est_samples_t [N_LTF-1:0] samples;
-    for (int unsigned n = 0; n < N_LTF; n++) begin
-      samples[n] = words[n].samples;
-    end
-    return samples;
-  endfunction
-
-  // Training slots are released once the last tone's words are in
-  logic [N_SLOTS-1:0] release_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      release_q <= '0;
-    end else begin
-      release_q <= '0;
-      if (meta_q[READ_STAGES].valid && meta_q[READ_STAGES].in_band
-          && (meta_q[READ_STAGES].step == STEP_W'(N_TONES - 1))) begin
-        for (int unsigned n = 0; n < N_LTF; n++) begin
-          release_q[slots_q[n]] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  assign slot_release_o = release_q;
-
-  // Lookahead buffer
-  logic                     look_valid;
-  step_t                    look_head;
-  logic  [LOOK_COUNT_W-1:0] look_count;
-
-  dh_est_channel_fifo #(
-      .DEPTH(LOOKAHEAD),
-      .WIDTH($bits(step_t))
-  ) u_lookahead (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (meta_q[READ_STAGES].valid),
-      .data_i (step_in),
-      .pop_i  (shift),
-      .valid_o(look_valid),
-      .data_o (look_head),
-      .count_o(look_count)
-  );
 
   // Window centre: one column per cycle for data and pilot tones
   // The reciprocal's operands in the centre stay inside the smoothing unit
@@ -656,11 +464,6 @@ module dh_est_channel
   `DH_ASSERT(OwnContextBusy, (m_chan_tvalid_o && m_chan_tlast_o) |-> ctx_busy_i[ctx_q])
   `DH_ASSERT(BeatsOnlyInPass, out_valid |-> (state_q != PASS_IDLE))
   `DH_ASSERT(OutCreditInRange, (32'(out_credit_q) + 32'(out_count)) <= OUT_DEPTH)
-  `DH_ASSERT(LookCreditInRange, (32'(look_credit_q) + 32'(look_count)) <= LOOKAHEAD)
-  `DH_ASSERT(NoStepOverrun, meta_q[READ_STAGES].valid |-> (32'(look_count) < LOOKAHEAD) || shift)
-  `DH_ASSERT(
-      ReadTone,
-      (meta_q[READ_STAGES].valid && meta_q[READ_STAGES].in_band) |-> (rd_data_i[0].tone == TONE_AW'(meta_q[READ_STAGES].step)))
   `DH_ASSERT(OneSaturationEvent,
              !(noise_saturated && done_valid && done_column.last_col && tone_saturated))
   `DH_ASSERT(NoiseBeforeColumns, column_issue |-> noise_ready_q)
