@@ -1341,6 +1341,105 @@ static void st_smoothing(int verbose) {
   dh_est_model_reset();
 }
 
+/* The loop follows a carrier ramp and a growing slope on a noise-free flat channel: the phase and slope
+   of every symbol match the applied ones within a fraction of a degree */
+static void st_phase_loop(int verbose) {
+  const double pi = 3.14159265358979323846;
+  const int pilots = 8;
+  const int symbols = 60;
+  const uint32_t signs = 0x0096;
+  double units = ANGLE_MOD / 360.0;
+  int pilot_tone[8];
+  int kbar = 0;
+  uint32_t rdata;
+  int k;
+  int n;
+  int r;
+  int p;
+  int worst_phase = 0;
+  int worst_slope = 0;
+  dh_est_model_reset();
+  for (p = 0; p < pilots; p++) {
+    pilot_tone[p] = 4 + (int)((p + 0.5) * (N_TONES - 8) / pilots);
+    if (pilot_tone[p] == N_TONES / 2) {
+      pilot_tone[p]++;
+    }
+    kbar += pilot_tone[p];
+  }
+  kbar = (kbar + pilots / 2) / pilots;
+  dh_est_model_apb(1, DH_EST_REG_PILOT_SIGNS, signs, &rdata);
+  dh_est_model_apb(1, DH_EST_REG_TMAP_INDEX, 0, &rdata);
+  for (k = 0; k < N_TONES; k++) {
+    int kind = (k < 2 || k > N_TONES - 3 || k == N_TONES / 2) ? DH_EST_KIND_NULL : DH_EST_KIND_DATA;
+    for (p = 0; p < pilots; p++) {
+      if (k == pilot_tone[p]) {
+        kind = DH_EST_KIND_PILOT;
+      }
+    }
+    dh_est_model_apb(1, DH_EST_REG_TMAP_DATA,
+                     (uint32_t)DH_EST_TMAP_ENTRY(kind, kind ? DH_EST_TRAIN_PLUS : DH_EST_TRAIN_NONE, 0), &rdata);
+  }
+
+  /* Training over H = 0.5 I */
+  for (n = 0; n < N_LTF; n++) {
+    for (k = 0; k < N_TONES; k++) {
+      dh_est_cplx_t y[N_ANT];
+      for (r = 0; r < N_ANT; r++) {
+        y[r].re = tmap_train(k) * dh_est_p_sign(r, n) * 2048;
+        y[r].im = 0;
+      }
+      dh_est_model_fft_beat(y, (uint32_t)k | DH_EST_FFT_TRAIN | (n == 0 && k == 0 ? DH_EST_FFT_FIRST : 0),
+                            k == N_TONES - 1);
+    }
+  }
+
+  /* Data symbols: pilots only, turned by theta_n + slope_n (k - kbar) */
+  for (n = 0; n < symbols; n++) {
+    double theta = (n + 1) * 10.0 * pi / 180.0;
+    double slope = (n + 1) * 0.02 * pi / 180.0 * 1024.0 / N_TONES;
+    int index = 0;
+    for (k = 0; k < N_TONES; k++) {
+      dh_est_cplx_t y[N_ANT];
+      double value = 0.0;
+      if (tmap_kind(k) == DH_EST_KIND_PILOT) {
+        int c = dh_est_polarity_sign(n + 4);
+        int psi = ((signs >> ((index + n) % pilots)) & 1) ? -1 : 1;
+        value = c * psi * 2048.0;
+        index++;
+      }
+      /* Stream r sends the pilot times w_r, and H = 0.5 I takes it to antenna r */
+      for (r = 0; r < N_ANT; r++) {
+        double a = theta + slope * (k - kbar);
+        double w = ((m.stream_signs >> r) & 1) ? -1.0 : 1.0;
+        y[r].re = (int64_t)lround(value * 0.5 * w * cos(a));
+        y[r].im = (int64_t)lround(value * 0.5 * w * sin(a));
+      }
+      dh_est_model_fft_beat(y, (uint32_t)k, k == N_TONES - 1);
+    }
+  }
+
+  for (n = 0; n < symbols && n < m.n_symbols; n++) {
+    double theta = (n + 1) * 10.0 * units;
+    double slope = (n + 1) * 0.02 * units * 1024.0 / N_TONES;
+    int phase_error = (int)fabs(angle_error(m.symbols[n].phase, theta));
+    int slope_error = (int)fabs(angle_error(m.symbols[n].slope, slope));
+    if (phase_error > worst_phase) {
+      worst_phase = phase_error;
+    }
+    if (slope_error > worst_slope) {
+      worst_slope = slope_error;
+    }
+  }
+  st_check(verbose, "loop symbols", m.n_symbols, symbols);
+  st_check_within("loop phase error", worst_phase, 0.0, 0.5 * units);
+  st_check_within("loop slope error", worst_slope, 0.0, 0.01 * units);
+  if (verbose > 1) {
+    printf("self-test loop: worst phase error %.4f degrees, worst slope error %.5f degrees a tone\n",
+           worst_phase / units, worst_slope / units);
+  }
+  dh_est_model_reset();
+}
+
 int dh_est_model_self_test(int verbose) {
   st_failures = 0;
   st_cordic(verbose);
@@ -1348,5 +1447,6 @@ int dh_est_model_self_test(int verbose) {
   st_p_matrix(verbose);
   st_recip(verbose);
   st_smoothing(verbose);
+  st_phase_loop(verbose);
   return st_failures;
 }
