@@ -29,12 +29,18 @@ STATUS event) is not modelled, so the top-level bench compares STATUS, the count
 the traffic has drained, and writes the tone map only where the model and the specification agree that the
 estimator is idle or holds a packet.
 
-The unit bench ``dv/unit/est_cmodel`` runs the model's self-test in every build: vectoring against
-``atan2`` within the precision of 18 iterations at the vector's magnitude, rotation against the exact turn
-times the CORDIC gain, the polarity sequence against the 802.11 values (1, 1, 1, 1, -1, -1, -1, 1, ...) and the
-package's ``POLARITY_TABLE``, the orthogonality of the P matrix, the range of every reciprocal, and smoothing
-of a constant channel through the whole model, which must return the channel on every data tone for three
-tap settings.
+The unit bench ``dv/unit/est_cmodel`` runs the model's self-test in every build. It checks:
+
+- vectoring against ``atan2``, within the precision of 18 iterations at the vector's magnitude, and rotation
+  against the exact turn times the CORDIC gain;
+- the polarity sequence against the 802.11 values (1, 1, 1, 1, -1, -1, -1, 1, ...) and the package's
+  ``POLARITY_TABLE``, and the orthogonality of the P matrix;
+- the range of every reciprocal of the smoothing weights;
+- smoothing of a constant channel through the whole model, which must return the channel on every data tone
+  for three tap settings;
+- the phase loop on a noise-free flat channel with a 10 degree carrier ramp and a slope that grows by 0.02
+  degrees a tone each symbol (scaled to 1,024 tones), which it must follow within 0.5 degrees and 0.01 degrees
+  a tone over 60 symbols.
 
 Top-level bench
 ---------------
