@@ -125,10 +125,11 @@ module dh_est_phase
   logic                                                   sym_ctx_q;
   logic             [         TAG_W-1:0]                  sym_tag_q;
   logic             [         TONE_AW:0]                  sym_n_data_q;
-  // The pass reads its own fields of the snapshot only
-  /* verilator lint_off UNUSEDSIGNAL */
-  dh_est_cfg_t                                            cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Snapshot fields of the symbol's context
+  logic                                                   slope_en;
+  logic             [    MAX_PILOTS-1:0]                  pilot_signs;
+  logic             [  GAIN_SHIFT_W-1:0]                  phase_shift;
+  logic             [  GAIN_SHIFT_W-1:0]                  slope_shift;
   logic             [   PILOT_CNT_W-1:0]                  n_pilots;
   angle_t                                                 neg_phase_pred_q;
   angle_t                                                 phase_pred_q;
@@ -231,7 +232,10 @@ module dh_est_phase
   dh_est_rot_desc_t                                       rot_desc_q;
   logic                                                   rot_free;
 
-  assign cfg = ctx_cfg_i[sym_ctx_q];
+  assign slope_en = ctx_cfg_i[sym_ctx_q].slope_en;
+  assign pilot_signs = ctx_cfg_i[sym_ctx_q].pilot_signs;
+  assign phase_shift = ctx_cfg_i[sym_ctx_q].phase_shift;
+  assign slope_shift = ctx_cfg_i[sym_ctx_q].slope_shift;
   assign n_pilots = n_pilots_q[sym_ctx_q];
   // The output register is taken only when empty, so no ready path runs through the pass
   assign rot_free = !rot_valid_q;
@@ -424,7 +428,7 @@ module dh_est_phase
       r1_index_q <= PILOT_IDX_W'(issue_count_q);
       r1_re_q    <= NORM_W'(corr_re >>> norm_shift);
       r1_im_q    <= NORM_W'(corr_im >>> norm_shift);
-      r1_minus_q <= polarity_minus ^ cfg.pilot_signs[sign_index_q];
+      r1_minus_q <= polarity_minus ^ pilot_signs[sign_index_q];
       r1_dk_q    <= corr_dk;
     end
     if (r1_valid_q) begin
@@ -634,15 +638,13 @@ module dh_est_phase
   // Loop update: correction, then the rates
   assign no_pilot = (n_pilots == '0) || sum_zero_q;
   assign common_error = no_pilot ? '0 : common_q;
-  assign slope_error = (no_pilot || !cfg.slope_en || q_zero_q[sym_ctx_q]) ? '0 : slope_error_q;
+  assign slope_error = (no_pilot || !slope_en || q_zero_q[sym_ctx_q]) ? '0 : slope_error_q;
   assign phase_new = phase_pred_q + common_error;
-  assign slope_new = cfg.slope_en ? slope_pred_q + slope_error : '0;
-  assign phase_rate_new = phase_rate_q[sym_ctx_q] + angle_t'($signed(
-      common_error
-  ) >>> cfg.phase_shift);
-  assign slope_rate_new = cfg.slope_en ? slope_rate_q[sym_ctx_q] + angle_t'($signed(
+  assign slope_new = slope_en ? slope_pred_q + slope_error : '0;
+  assign phase_rate_new = phase_rate_q[sym_ctx_q] + angle_t'($signed(common_error) >>> phase_shift);
+  assign slope_rate_new = slope_en ? slope_rate_q[sym_ctx_q] + angle_t'($signed(
       slope_error
-  ) >>> cfg.slope_shift) : '0;
+  ) >>> slope_shift) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
