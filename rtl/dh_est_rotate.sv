@@ -57,6 +57,7 @@ module dh_est_rotate
   localparam int unsigned MUL_W = IQ_W + COS_W;
   localparam int unsigned ACC_W = MUL_W + 1;
   localparam int unsigned ROT_SHIFT = 15;
+  localparam logic signed [ACC_W-1:0] ROUND = ACC_W'(1 << (ROT_SHIFT - 1));
   localparam int unsigned DK_W = TONE_AW + 1;
   localparam int unsigned PROD_W = ANGLE_W + DK_W;
   localparam logic signed [IQ_W-1:0] SAMPLE_MAX = {1'b0, {(IQ_W - 1) {1'b1}}};
@@ -413,12 +414,13 @@ module dh_est_rotate
     end
   end
 
+  // The rounding constant is added with the products, so this stage only shifts and saturates
   always_comb begin
     for (int r = 0; r < N_ANT; r++) begin
       acc_t re_round;
       acc_t im_round;
-      re_round = (d_re_q[r] + ACC_W'(1 << (ROT_SHIFT - 1))) >>> ROT_SHIFT;
-      im_round = (d_im_q[r] + ACC_W'(1 << (ROT_SHIFT - 1))) >>> ROT_SHIFT;
+      re_round = d_re_q[r] >>> ROT_SHIFT;
+      im_round = d_im_q[r] >>> ROT_SHIFT;
       e_sat[2*r] = (re_round > ACC_W'(SAMPLE_MAX)) || (re_round < ACC_W'(SAMPLE_MIN));
       e_sat[2*r+1] = (im_round > ACC_W'(SAMPLE_MAX)) || (im_round < ACC_W'(SAMPLE_MIN));
       e_samples[r].re = (re_round > ACC_W'(SAMPLE_MAX)) ? SAMPLE_MAX :
@@ -441,8 +443,8 @@ module dh_est_rotate
     if (c_valid_q) begin
       d_beat_q <= c_beat_q;
       for (int r = 0; r < N_ANT; r++) begin
-        d_re_q[r] <= ACC_W'(c_prod_q[r][0]) - ACC_W'(c_prod_q[r][1]);
-        d_im_q[r] <= ACC_W'(c_prod_q[r][2]) + ACC_W'(c_prod_q[r][3]);
+        d_re_q[r] <= ACC_W'(c_prod_q[r][0]) - ACC_W'(c_prod_q[r][1]) + ROUND;
+        d_im_q[r] <= ACC_W'(c_prod_q[r][2]) + ACC_W'(c_prod_q[r][3]) + ROUND;
       end
     end
     if (d_valid_q) begin
