@@ -57,12 +57,12 @@ module tb_est_channel;
 
   // Settings of one packet
   typedef struct {
-    bit              smooth;
-    bit              noise_reg;
-    bit [15:0]       noise_var;
-    bit [3:0][7:0]   taps;
-    bit [N_ANT-1:0]  stream_signs;
-    int              sample_mode;
+    bit             smooth;
+    bit             noise_reg;
+    bit [15:0]      noise_var;
+    bit [3:0][7:0]  taps;
+    bit [N_ANT-1:0] stream_signs;
+    int             sample_mode;
   } setting_t;
 
   typedef enum int {
@@ -72,34 +72,34 @@ module tb_est_channel;
     SAMPLES_EXTREME
   } sample_mode_e;
 
-  logic clk;
-  logic rst_n;
+  logic                                                               clk;
+  logic                                                               rst_n;
 
   // DUT ports
-  logic                                          train_valid;
-  logic                                          train_ready;
-  dh_est_train_desc_t                            train_desc;
-  dh_est_cfg_t        [N_CTX-1:0]                ctx_cfg;
-  logic               [N_CTX-1:0]                ctx_busy;
-  logic                                          ctx_oldest;
-  dh_est_tmap_wr_t                               tmap_wr;
-  dh_est_train_e                                 tmap_train;
-  logic                                          rd_en;
-  logic               [N_LTF-1:0][SLOT_IDX_W-1:0] rd_index;
-  logic               [TONE_AW-1:0]              rd_addr;
-  dh_est_slot_word_t  [N_LTF-1:0]                rd_data;
-  logic               [N_SLOTS-1:0]              slot_release;
-  logic                                          m_chan_tvalid;
-  logic                                          m_chan_tready;
-  logic               [SAMPLES_W-1:0]            m_chan_tdata;
-  logic               [$bits(dh_est_chan_user_t)-1:0] m_chan_tuser;
-  logic                                          m_chan_tlast;
-  dh_est_pilot_wr_t                              pilot_wr;
-  dh_est_packet_t                                packet;
-  logic                                          set_sent;
-  logic                                          set_sent_ctx;
-  logic                                          set_empty;
-  dh_est_channel_ev_t                            ev;
+  logic                                                               train_valid;
+  logic                                                               train_ready;
+  dh_est_train_desc_t                                                 train_desc;
+  dh_est_cfg_t        [                    N_CTX-1:0]                 ctx_cfg;
+  logic               [                    N_CTX-1:0]                 ctx_busy;
+  logic                                                               ctx_oldest;
+  dh_est_tmap_wr_t                                                    tmap_wr;
+  dh_est_train_e                                                      tmap_train;
+  logic                                                               rd_en;
+  logic               [                    N_LTF-1:0][SLOT_IDX_W-1:0] rd_index;
+  logic               [                  TONE_AW-1:0]                 rd_addr;
+  dh_est_slot_word_t  [                    N_LTF-1:0]                 rd_data;
+  logic               [                  N_SLOTS-1:0]                 slot_release;
+  logic                                                               m_chan_tvalid;
+  logic                                                               m_chan_tready;
+  logic               [                SAMPLES_W-1:0]                 m_chan_tdata;
+  logic               [$bits(dh_est_chan_user_t)-1:0]                 m_chan_tuser;
+  logic                                                               m_chan_tlast;
+  dh_est_pilot_wr_t                                                   pilot_wr;
+  dh_est_packet_t                                                     packet;
+  logic                                                               set_sent;
+  logic                                                               set_sent_ctx;
+  logic                                                               set_empty;
+  dh_est_channel_ev_t                                                 ev;
 
   dh_est_channel dut (
       .clk_i          (clk),
@@ -134,49 +134,49 @@ module tb_est_channel;
   always #1 clk = ~clk;
 
   // Bench state
-  string      test_name;
-  longint     cycle;
-  int         errors;
-  int         checks;
-  int         ready_percent;
-  int         hold_enable;
-  int         packets_made;
-  int         tag_next;
-  bit   [4:0] tmap_model[N_TONES];
-  bit   [4:0] tmap_dut[N_TONES];
-  bit         tmap_model_valid;
-  bit         tmap_dut_valid;
-  int         latency_worst;
-  int         latency_count;
-  longint     pass_cycles;
-  longint     pass_beats;
+  string                           test_name;
+  longint                          cycle;
+  int                              errors;
+  int                              checks;
+  int                              ready_percent;
+  int                              hold_enable;
+  int                              packets_made;
+  int                              tag_next;
+  bit                [        4:0] tmap_model       [N_TONES];
+  bit                [        4:0] tmap_dut         [N_TONES];
+  bit                              tmap_model_valid;
+  bit                              tmap_dut_valid;
+  int                              latency_worst;
+  int                              latency_count;
+  longint                          pass_cycles;
+  longint                          pass_beats;
 
-  beat_t      beat_q[$];
-  pilot_t     pilot_q[$];
-  packet_t    packet_q[$];
-  int         nvar_q[$];
-  packet_t    group_q[$];
-  packet_t    active_q[$];
-  dh_est_tmap_wr_t tmap_wr_q[$];
+  beat_t                           beat_q           [      $];
+  pilot_t                          pilot_q          [      $];
+  packet_t                         packet_q         [      $];
+  int                              nvar_q           [      $];
+  packet_t                         group_q          [      $];
+  packet_t                         active_q         [      $];
+  dh_est_tmap_wr_t                 tmap_wr_q        [      $];
 
   // Slot model
-  dh_est_slot_word_t slot_mem[N_SLOTS][N_TONES];
-  bit [N_SLOTS-1:0] slot_owned;
+  dh_est_slot_word_t               slot_mem         [N_SLOTS] [N_TONES];
+  bit                [N_SLOTS-1:0] slot_owned;
 
   // Events seen
-  int ev_no_trained;
-  int ev_saturation;
-  int ev_sets;
-  int beats_seen;
-  int pilots_seen;
-  int packets_seen;
+  int                              ev_no_trained;
+  int                              ev_saturation;
+  int                              ev_sets;
+  int                              beats_seen;
+  int                              pilots_seen;
+  int                              packets_seen;
 
   // Context state driven by the bench; a finished packet's context stays held a while, as if its data
   // were still leaving
-  bit      busy[N_CTX];
-  longint  free_at[N_CTX];
-  longint  order[N_CTX];
-  longint  opened;
+  bit                              busy             [  N_CTX];
+  longint                          free_at          [  N_CTX];
+  longint                          order            [  N_CTX];
+  longint                          opened;
 
   task automatic fail(input string message);
     errors++;
@@ -194,9 +194,9 @@ module tb_est_channel;
 
   // Slot reads: request registered, memory, data registered
   typedef struct {
-    bit                              en;
-    bit [N_LTF-1:0][SLOT_IDX_W-1:0]  index;
-    bit [TONE_AW-1:0]                addr;
+    bit                             en;
+    bit [N_LTF-1:0][SLOT_IDX_W-1:0] index;
+    bit [TONE_AW-1:0]               addr;
   } read_req_t;
 
   read_req_t read_pipe[SLOT_RD_LAT-1];
@@ -255,8 +255,8 @@ module tb_est_channel;
   endfunction
 
   // Random map: runs of trained and untrained tones, data and nulls, up to max_pilots pilots
-  task automatic random_map(output bit [4:0] map[N_TONES], input int max_pilots, input int untrained_percent,
-                            input bit noise_tones);
+  task automatic random_map(output bit [4:0] map[N_TONES], input int max_pilots,
+                            input int untrained_percent, input bit noise_tones);
     int pilots;
     int run;
     bit trained_run;
@@ -272,7 +272,9 @@ module tb_est_channel;
         run = $urandom_range(trained_run ? 24 : 8, 1);
       end
       run--;
-      case ($urandom_range(19))
+      case ($urandom_range(
+          19
+      ))
         0, 1, 2: kind = DH_EST_KIND_NULL;
         3: kind = (pilots < max_pilots) ? DH_EST_KIND_PILOT : DH_EST_KIND_DATA;
         default: kind = DH_EST_KIND_DATA;
@@ -330,8 +332,8 @@ module tb_est_channel;
       int trained = $urandom_range(5, 1);
       k += trained;
       for (int g = 0; g < gap && k < N_TONES - 1; g++) begin
-        map[k] = entry($urandom_range(3) == 0 ? DH_EST_KIND_NULL : DH_EST_KIND_DATA, DH_EST_TRAIN_NONE,
-                       1'b0);
+        map[k] = entry($urandom_range(3) == 0 ? DH_EST_KIND_NULL : DH_EST_KIND_DATA,
+                       DH_EST_TRAIN_NONE, 1'b0);
         k++;
       end
     end
@@ -382,7 +384,7 @@ module tb_est_channel;
     return s;
   endfunction
 
-  function automatic dh_iq_t sample(input int mode);
+  function automatic dh_iq_t sample (input int mode);
     dh_iq_t y;
     case (mode)
       SAMPLES_MODERATE: begin
@@ -493,7 +495,9 @@ module tb_est_channel;
     model_write(RegPilotCfg, 4 | (int'(s.stream_signs) << 16));
 
     // Slots free up as the DUT's earlier passes release them
-    while (!pick_slots(slots)) begin
+    while (!pick_slots(
+        slots
+    )) begin
       @(posedge clk);
     end
     tag = tag_next;
@@ -505,7 +509,7 @@ module tb_est_channel;
         dh_est_samples_t y;
         int tuser;
         for (int r = 0; r < N_ANT; r++) begin
-          y[r] = sample(s.sample_mode);
+          y[r] = sample (s.sample_mode);
         end
         if ((s.sample_mode == SAMPLES_EXTREME) && (k % 5 != 1)) begin
           y = aligned_samples(n, int'(map[k][3:2]), (k == sat_tone) ? sat_col : (k % N_ANT));
@@ -518,9 +522,20 @@ module tb_est_channel;
 
     index = dh_est_dpi_packets() - 1;
     p.packet = packets_made++;
-    void'(dh_est_dpi_packet_info(index, ctx, tag, p.n_pilots, p.kbar, p.q_zero, p.inv_q, p.q_bits,
-                                 p.nvar, noise_sum, noise_count));
-    p.ctx = ctx;
+    void'(dh_est_dpi_packet_info(
+        index,
+        ctx,
+        tag,
+        p.n_pilots,
+        p.kbar,
+        p.q_zero,
+        p.inv_q,
+        p.q_bits,
+        p.nvar,
+        noise_sum,
+        noise_count
+    ));
+    p.ctx   = ctx;
     p.beats = 0;
     for (int m = 0; m < p.n_pilots; m++) begin
       pilot_t pilot;
@@ -533,8 +548,8 @@ module tb_est_channel;
       int tlast;
       int set;
       void'(dh_est_dpi_chan_pop(beat.tdata, tuser, tlast, set));
-      beat.tuser = tuser;
-      beat.last = (tlast != 0);
+      beat.tuser  = tuser;
+      beat.last   = (tlast != 0);
       beat.packet = p.packet;
       beat_q.push_back(beat);
       p.beats++;
@@ -607,8 +622,8 @@ module tb_est_channel;
       @(posedge clk);
       @(posedge clk);
       #0.1;
-      check(tmap_train == dh_est_train_e'(tmap_model[k][3:2]),
-            $sformatf("TRAIN read-back of tone %0d: %0d, expected %0d", k, tmap_train, tmap_model[k][3:2]));
+      check(tmap_train == dh_est_train_e'(tmap_model[k][3:2]), $sformatf(
+            "TRAIN read-back of tone %0d: %0d, expected %0d", k, tmap_train, tmap_model[k][3:2]));
     end
   endtask
 
@@ -685,14 +700,14 @@ module tb_est_channel;
   end
 
   // Output checks
-  bit      tlast_offered;
-  int      pass_packet;
-  bit      pass_sent;
-  bit      pass_constants;
-  bit      pass_released;
-  bit      last_read_seen;
-  longint  pass_first_beat;
-  int      set_beats;
+  bit     tlast_offered;
+  int     pass_packet;
+  bit     pass_sent;
+  bit     pass_constants;
+  bit     pass_released;
+  bit     last_read_seen;
+  longint pass_first_beat;
+  int     set_beats;
 
   task automatic finish_pass_if_done();
     packet_t p;
@@ -738,14 +753,21 @@ module tb_est_channel;
           fail("m_chan beat with none expected");
         end else begin
           expected = beat_q.pop_front();
-          check(m_chan_tdata == expected.tdata,
-                $sformatf("m_chan data of tone %0d column %0d: %h, expected %h", expected.tuser & 'hFFF,
-                          (expected.tuser >> 12) & 7, m_chan_tdata, expected.tdata));
-          check(int'(m_chan_tuser) == expected.tuser,
-                $sformatf("m_chan TUSER %h, expected %h", m_chan_tuser, expected.tuser));
-          check(m_chan_tlast == expected.last,
-                $sformatf("m_chan TLAST %0d, expected %0d at tone %0d", m_chan_tlast, expected.last,
-                          expected.tuser & 'hFFF));
+          check(m_chan_tdata == expected.tdata, $sformatf(
+                "m_chan data of tone %0d column %0d: %h, expected %h",
+                expected.tuser & 'hFFF,
+                (expected.tuser >> 12) & 7,
+                m_chan_tdata,
+                expected.tdata
+                ));
+          check(int'(m_chan_tuser) == expected.tuser, $sformatf(
+                "m_chan TUSER %h, expected %h", m_chan_tuser, expected.tuser));
+          check(m_chan_tlast == expected.last, $sformatf(
+                "m_chan TLAST %0d, expected %0d at tone %0d",
+                m_chan_tlast,
+                expected.last,
+                expected.tuser & 'hFFF
+                ));
           check(have_pass && (expected.packet == p.packet), "m_chan beat outside its pass");
         end
         check(set_sent == m_chan_tlast, "set_sent not at the TLAST acceptance");
@@ -772,10 +794,10 @@ module tb_est_channel;
           expected = pilot_q.pop_front();
           check(have_pass && (expected.packet == p.packet) && (pilot_wr.ctx == p.ctx),
                 "pilot reference outside its pass");
-          check(int'(pilot_wr.index) == expected.index,
-                $sformatf("pilot index %0d, expected %0d", pilot_wr.index, expected.index));
-          check(int'(pilot_wr.tone) == expected.tone,
-                $sformatf("pilot tone %0d, expected %0d", pilot_wr.tone, expected.tone));
+          check(int'(pilot_wr.index) == expected.index, $sformatf(
+                "pilot index %0d, expected %0d", pilot_wr.index, expected.index));
+          check(int'(pilot_wr.tone) == expected.tone, $sformatf(
+                "pilot tone %0d, expected %0d", pilot_wr.tone, expected.tone));
           for (int r = 0; r < N_ANT; r++) begin
             int re_exp;
             int im_exp;
@@ -785,9 +807,15 @@ module tb_est_channel;
             im_exp = int'(expected.gref[64*r+32+:32]);
             re_got = int'($signed(pilot_wr.gref[r][0]));
             im_got = int'($signed(pilot_wr.gref[r][1]));
-            check((re_got == re_exp) && (im_got == im_exp),
-                  $sformatf("g of pilot %0d antenna %0d: (%0d, %0d), expected (%0d, %0d)", expected.index,
-                            r, re_got, im_got, re_exp, im_exp));
+            check((re_got == re_exp) && (im_got == im_exp), $sformatf(
+                  "g of pilot %0d antenna %0d: (%0d, %0d), expected (%0d, %0d)",
+                  expected.index,
+                  r,
+                  re_got,
+                  im_got,
+                  re_exp,
+                  im_exp
+                  ));
           end
         end
       end
@@ -802,17 +830,17 @@ module tb_est_channel;
           expected = packet_q.pop_front();
           check(have_pass && (expected.packet == p.packet) && (int'(packet.ctx) == expected.ctx),
                 "packet constants outside their pass");
-          check(int'(packet.n_pilots) == expected.n_pilots,
-                $sformatf("N_P %0d, expected %0d", packet.n_pilots, expected.n_pilots));
-          check(int'(packet.kbar) == expected.kbar,
-                $sformatf("kbar %0d, expected %0d", packet.kbar, expected.kbar));
-          check(int'(packet.q_zero) == expected.q_zero,
-                $sformatf("q_zero %0d, expected %0d", packet.q_zero, expected.q_zero));
+          check(int'(packet.n_pilots) == expected.n_pilots, $sformatf(
+                "N_P %0d, expected %0d", packet.n_pilots, expected.n_pilots));
+          check(int'(packet.kbar) == expected.kbar, $sformatf(
+                "kbar %0d, expected %0d", packet.kbar, expected.kbar));
+          check(int'(packet.q_zero) == expected.q_zero, $sformatf(
+                "q_zero %0d, expected %0d", packet.q_zero, expected.q_zero));
           if (!expected.q_zero) begin
-            check(int'(packet.inv_q) == expected.inv_q,
-                  $sformatf("invQ %0d, expected %0d", packet.inv_q, expected.inv_q));
-            check(int'(packet.q_bits) == expected.q_bits,
-                  $sformatf("b %0d, expected %0d", packet.q_bits, expected.q_bits));
+            check(int'(packet.inv_q) == expected.inv_q, $sformatf(
+                  "invQ %0d, expected %0d", packet.inv_q, expected.inv_q));
+            check(int'(packet.q_bits) == expected.q_bits, $sformatf(
+                  "b %0d, expected %0d", packet.q_bits, expected.q_bits));
           end
           check(pilot_q.size() == 0 || pilot_q[0].packet != expected.packet,
                 "packet constants before all its pilot references");
@@ -850,9 +878,13 @@ module tb_est_channel;
             mask[p.desc.slots[n]] = 1'b1;
           end
         end
-        check(have_pass && (slot_release == mask) && !pass_released,
-              $sformatf("slot release %b, group %b, pass %0d, released %0d", slot_release, mask,
-                        have_pass, pass_released));
+        check(have_pass && (slot_release == mask) && !pass_released, $sformatf(
+              "slot release %b, group %b, pass %0d, released %0d",
+              slot_release,
+              mask,
+              have_pass,
+              pass_released
+              ));
         check(last_read_seen, "slots released before the last tone was read");
         slot_owned &= ~slot_release;
         pass_released = 1'b1;
@@ -867,7 +899,8 @@ module tb_est_channel;
         end else begin
           int expected;
           expected = nvar_q.pop_front();
-          check(int'(ev.noise) == expected, $sformatf("noise %0d, expected %0d", ev.noise, expected));
+          check(int'(ev.noise) == expected, $sformatf("noise %0d, expected %0d", ev.noise, expected
+                ));
         end
       end
       if (m_chan_tvalid) begin
@@ -887,10 +920,11 @@ module tb_est_channel;
   endfunction
 
   // Runs
-  task automatic run_packets(input int count, input int map_kind, input int sample_mode, input bit back_to_back);
+  task automatic run_packets(input int count, input int map_kind, input int sample_mode,
+                             input bit back_to_back);
     bit [4:0] map[N_TONES];
     for (int i = 0; i < count; i++) begin
-      packet_t p;
+      packet_t  p;
       setting_t s;
       if (!back_to_back || (i == 0)) begin
         case (map_kind)
@@ -899,8 +933,13 @@ module tb_est_channel;
           2: edge_map(map, (i % 3 == 0) ? 0 : (i % 3 == 1) ? 1 : 16);
           default: begin
             for (int k = 0; k < N_TONES; k++) begin
-              map[k] = entry((k % 3 == 0) ? DH_EST_KIND_PILOT * int'(k < 48) : DH_EST_KIND_NULL,
-                             $urandom_range(2), 1'b0);
+              map[k] = entry(
+                  (k % 3 == 0) ? DH_EST_KIND_PILOT * int'(k < 48) : DH_EST_KIND_NULL,
+                  $urandom_range(
+                      2
+                  ),
+                  1'b0
+              );
             end
           end
         endcase
@@ -1007,10 +1046,10 @@ module tb_est_channel;
     dh_est_dpi_reset();
     for (int k = 0; k < N_TONES; k++) begin
       tmap_model[k] = '0;
-      tmap_dut[k] = '0;
+      tmap_dut[k]   = '0;
     end
     tmap_model_valid = 1'b1;
-    tmap_dut_valid = 1'b1;
+    tmap_dut_valid   = 1'b1;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -1039,7 +1078,7 @@ module tb_est_channel;
       end
       "backtoback": begin
         ready_percent = 85;
-        hold_enable = 1;
+        hold_enable   = 1;
         run_packets(packets, 0, SAMPLES_FULL, 1'b1);
         ready_percent = 100;
         run_packets(3, 1, SAMPLES_MODERATE, 1'b1);
@@ -1058,18 +1097,19 @@ module tb_est_channel;
     check(pilot_q.size() == 0, $sformatf("%0d pilot references never came", pilot_q.size()));
     check(packet_q.size() == 0, $sformatf("%0d packet constants never came", packet_q.size()));
     check(nvar_q.size() == 0, $sformatf("%0d noise variances never came", nvar_q.size()));
-    check(ev_no_trained == model_read(RegNoTrained),
-          $sformatf("NO_TRAINED events %0d, model %0d", ev_no_trained, model_read(RegNoTrained)));
-    check(ev_saturation == model_read(RegSaturation),
-          $sformatf("SATURATION events %0d, model %0d", ev_saturation, model_read(RegSaturation)));
-    check(ev_sets == model_read(RegSets),
-          $sformatf("SET_SENT events %0d, model %0d", ev_sets, model_read(RegSets)));
+    check(ev_no_trained == model_read(RegNoTrained), $sformatf(
+          "NO_TRAINED events %0d, model %0d", ev_no_trained, model_read(RegNoTrained)));
+    check(ev_saturation == model_read(RegSaturation), $sformatf(
+          "SATURATION events %0d, model %0d", ev_saturation, model_read(RegSaturation)));
+    check(ev_sets == model_read(RegSets), $sformatf(
+          "SET_SENT events %0d, model %0d", ev_sets, model_read(RegSets)));
 
-    $display("%s: %0d beats, %0d pilot references, %0d packets, %0d no-trained and %0d saturation events",
-             test_name, beats_seen, pilots_seen, packets_seen, ev_no_trained, ev_saturation);
+    $display(
+        "%s: %0d beats, %0d pilot references, %0d packets, %0d no-trained and %0d saturation events",
+        test_name, beats_seen, pilots_seen, packets_seen, ev_no_trained, ev_saturation);
     if (pass_cycles != 0) begin
-      $display("m_chan with ready high: %0d beats in %0d cycles from first beat to TLAST", pass_beats,
-               pass_cycles);
+      $display("m_chan with ready high: %0d beats in %0d cycles from first beat to TLAST",
+               pass_beats, pass_cycles);
     end
     if (latency_count != 0) begin
       $display("worst latency from group to first beat: %0d cycles over %0d passes (limit %0d)",
