@@ -79,8 +79,8 @@ module dh_est_channel_smooth
       for (int unsigned i = 0; i < PAIRS; i++) begin
         ls_iq_t low;
         ls_iq_t high;
-        low  = trained_q[HALF_TAPS-i] ? tone_q[HALF_TAPS-i][r][col_i] : '0;
-        high = trained_q[HALF_TAPS+i] ? tone_q[HALF_TAPS+i][r][col_i] : '0;
+        low  = trained_q[HALF_TAPS-i] ? tone_q[HALF_TAPS-i][r][ANT_W'(col_i)] : '0;
+        high = trained_q[HALF_TAPS+i] ? tone_q[HALF_TAPS+i][r][ANT_W'(col_i)] : '0;
         if (i == 0) begin
           pair[r][i].re = PAIR_W'(low.re);
           pair[r][i].im = PAIR_W'(low.im);
