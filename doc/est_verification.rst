@@ -161,6 +161,9 @@ Most tests run in the 64-tone build (``4x4_t64``) for speed. Seeds are fixed in 
    * - ``restart_in_training``
      - a new packet while the previous one has fewer than ``N_LTF`` training symbols: the unfinished packet is
        discarded without a set or an event
+   * - ``pilot_counts``
+     - one pilot (Q of zero, no slope), two, three and sixteen pilots, and three adjacent pilots under random
+       samples
    * - ``empty_map``
      - a map without data tones (sets and symbols without beats), then a map with pilots but no data tones
    * - ``random_mix``

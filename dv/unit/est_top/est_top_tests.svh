@@ -701,6 +701,25 @@ task automatic test_random_corner();
   check_status();
 endtask
 
+// One, two, three and sixteen pilots, then three adjacent pilots (Q of 2) under random samples
+task automatic test_pilot_counts();
+  int counts[4] = '{1, 2, 3, 16};
+  traffic_knobs(5, READY_RANDOM, 80, READY_RANDOM, 80);
+  default_config();
+  foreach (counts[i]) begin
+    setup_map(MAP_STANDARD, TRAIN_ALL, 1, counts[i]);
+    packets(1, 3, MOD_16QAM, CHAN_TAPS, 30.0, 12.0, 0.05);
+  end
+  void'(est_gen_tmap(MAP_STANDARD, TRAIN_ALL, 1, 0));
+  for (int k = N_TONES / 4; k < N_TONES / 4 + 3; k++) void'(est_gen_set_tmap_entry(k, 'h06));
+  close_open_packet();
+  program_tmap();
+  raw_training(tag_of(95), RAW_RANDOM);
+  for (int n = 0; n < 8; n++) est_gen_symbol(0, 0, RAW_RANDOM, FAULT_NONE, 0);
+  drain();
+  check_status();
+endtask
+
 // Maps without data tones: empty sets and data symbols without vectors, then pilots alone
 task automatic test_empty_map();
   traffic_knobs(5, READY_RANDOM, 80, READY_RANDOM, 80);
@@ -868,6 +887,7 @@ task automatic run_test(input string name);
     "random_corner": test_random_corner();
     "full_size": test_full_size();
     "empty_map": test_empty_map();
+    "pilot_counts": test_pilot_counts();
     "random_mix": test_random_mix();
     "apb_unaligned": test_apb_unaligned();
     default: fail($sformatf("unknown test %s", name));
