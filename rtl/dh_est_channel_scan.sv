@@ -235,6 +235,19 @@ module dh_est_channel_scan
 
   assign slot_release_o = release_q;
 
+  // Ownership: the group's slots are read only before their one release
+  logic released_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_q <= 1'b0;
+    end else if (start_i) begin
+      released_q <= 1'b0;
+    end else if (release_q != '0) begin
+      released_q <= 1'b1;
+    end
+  end
+
   // Lookahead buffer
   logic [LOOK_COUNT_W-1:0] look_count;
 
@@ -264,6 +277,10 @@ module dh_est_channel_scan
     assign meta_valid[i] = meta_q[i].valid;
   end
 
+  `DH_ASSERT(NoReadAfterRelease, rd_en_o |-> !released_q)
+  `DH_ASSERT(ReleaseOnce, (release_q != '0) |-> !released_q)
+  `DH_ASSERT(ReleaseBeforeNextPass,
+             start_i |-> (released_q || (release_q != '0) || (issue_step_q == '0)))
   `DH_ASSERT(StartEmpty, start_i |-> ((look_count == '0) && (meta_valid == '0)))
 
 endmodule
