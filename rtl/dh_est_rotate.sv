@@ -162,6 +162,10 @@ module dh_est_rotate
   beat_t                                            cordic_beat;
   cos_t                                             cos_val;
   cos_t                                             sin_val;
+  logic                                             s_valid_q;
+  beat_t                                            s_beat_q;
+  cos_t                                             s_cos_q;
+  cos_t                                             s_sin_q;
   logic                                             c_valid_q;
   beat_t                                            c_beat_q;
   mul_t            [      N_ANT-1:0][          3:0] c_prod_q;
@@ -402,12 +406,14 @@ module dh_est_rotate
   // Y'[r] = sat(rnd(Y[r] (C + jS), 15), 16)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      s_valid_q <= 1'b0;
       c_valid_q <= 1'b0;
       d_valid_q <= 1'b0;
       e_valid_q <= 1'b0;
       e_sat_q   <= 1'b0;
     end else begin
-      c_valid_q <= cordic_valid;
+      s_valid_q <= cordic_valid;
+      c_valid_q <= s_valid_q;
       d_valid_q <= c_valid_q;
       e_valid_q <= d_valid_q;
       e_sat_q   <= d_valid_q && (e_sat != '0);
@@ -431,13 +437,19 @@ module dh_est_rotate
   end
 
   always_ff @(posedge clk_i) begin
+    // (C, S) are registered once more before they fan out to every antenna's multipliers
     if (cordic_valid) begin
-      c_beat_q <= cordic_beat;
+      s_beat_q <= cordic_beat;
+      s_cos_q  <= cos_val;
+      s_sin_q  <= sin_val;
+    end
+    if (s_valid_q) begin
+      c_beat_q <= s_beat_q;
       for (int r = 0; r < N_ANT; r++) begin
-        c_prod_q[r][0] <= cordic_beat.samples[r].re * cos_val;
-        c_prod_q[r][1] <= cordic_beat.samples[r].im * sin_val;
-        c_prod_q[r][2] <= cordic_beat.samples[r].re * sin_val;
-        c_prod_q[r][3] <= cordic_beat.samples[r].im * cos_val;
+        c_prod_q[r][0] <= s_beat_q.samples[r].re * s_cos_q;
+        c_prod_q[r][1] <= s_beat_q.samples[r].im * s_sin_q;
+        c_prod_q[r][2] <= s_beat_q.samples[r].re * s_sin_q;
+        c_prod_q[r][3] <= s_beat_q.samples[r].im * s_cos_q;
       end
     end
     if (c_valid_q) begin

@@ -1,6 +1,6 @@
-// Output buffer of the data pass: OUT_DEPTH credits, one per beat from its slot read until it leaves on m_y.
-// Beats land in order in a RAM with a one-cycle read, and up to two of them wait in an output register and
-// a skid register, so m_y can take one beat per cycle. A beat is offered only once its packet's set has
+// Output buffer of the data pass: OUT_DEPTH credits, one per RAM entry, taken by a slot read and returned
+// when the beat is read from the RAM. Beats land in order in the RAM, and up to two of them wait in an
+// output register and a skid register, so m_y can take one beat per cycle. A beat is offered only once its packet's set has
 // been released, so the packet's first beats wait here for the consumer's commit.
 `include "dh_assert.svh"
 
@@ -14,7 +14,7 @@ module dh_est_rotate_out
     input logic clk_i,
     input logic rst_ni,
 
-    // Credits: a slot read takes one, a beat accepted on m_y returns it
+    // Credits, and the beats issued and not yet accepted on m_y
     output logic credit_ok_o,
     output logic [$clog2(OUT_DEPTH):0] count_o,
     output logic pop_o,
@@ -55,6 +55,7 @@ module dh_est_rotate_out
 
   // Credits and RAM pointers
   logic           [COUNT_W-1:0] count_q;
+  logic           [COUNT_W-1:0] total_q;
   logic           [COUNT_W-1:0] stored_q;
   logic           [  PTR_W-1:0] write_ptr_q;
   logic           [  PTR_W-1:0] read_ptr_q;
@@ -78,14 +79,16 @@ module dh_est_rotate_out
 
   // Credits
   assign credit_ok_o = (count_q < COUNT_W'(OUT_DEPTH));
-  assign count_o     = count_q;
+  assign count_o     = total_q;
   assign pop_o       = pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
+      total_q <= '0;
     end else begin
-      count_q <= count_q + COUNT_W'(issue_i) - COUNT_W'(pop);
+      count_q <= count_q + COUNT_W'(issue_i) - COUNT_W'(read);
+      total_q <= total_q + COUNT_W'(issue_i) - COUNT_W'(pop);
     end
   end
 
@@ -182,9 +185,11 @@ module dh_est_rotate_out
   `DH_ASSERT_STABLE(YStable, m_y_tvalid_o, m_y_tready_i, {m_y_tdata_o, m_y_tuser_o, m_y_tlast_o})
   `DH_ASSERT(CreditsInRange, count_q <= COUNT_W'(OUT_DEPTH))
   `DH_ASSERT(NoIssueWithoutCredit, issue_i |-> credit_ok_o)
-  `DH_ASSERT(StoredWithinCredits, stored_q + COUNT_W'(held) <= count_q)
+  `DH_ASSERT(StoredWithinCredits, stored_q <= count_q)
+  `DH_ASSERT(HeldWithinTotal, count_q + COUNT_W'(held) <= total_q)
   `DH_ASSERT(NoLandingOnFullSkid, read_valid_q |-> !skid_valid_q)
   `DH_ASSERT(NoBeatWithoutCredit, in_valid_i |-> count_q != '0)
+  `DH_ASSERT(NoPopWithoutBeat, pop |-> total_q != '0)
   `DH_COVER(HeldForRelease, out_valid_q && !released_i[out_q.ctx])
   `DH_COVER(SkidUsed, skid_valid_q)
 
