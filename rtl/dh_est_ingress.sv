@@ -1,8 +1,9 @@
 // Ingress: symbol and packet rules, slot and context allocation, slot writes, noise sums and the queues.
-// A symbol's outcome is classified against the packet state at its first beat, every beat is checked for
-// tone order and TLAST, and the symbol is settled at its TLAST beat. Good beats are written to the symbol's
-// slot from a register one cycle after acceptance, using the tone map entry prefetched for the next
-// expected tone. The |Y|^2 of noise tones in training symbols runs through a pipelined sum of squares, and
+// An accepted beat is registered with its tone check and the tone map entry prefetched for it, and the
+// packet rules run on that register a cycle later: a symbol is classified at its first beat, every beat is
+// checked for tone order and TLAST, and the symbol is settled at its TLAST beat. TREADY and the context
+// take are decided at the port from flops and the beat's flags, looking ahead through the beat in the
+// register, so the rules never sit between the FFT pins and a flop. The |Y|^2 of noise tones in training symbols runs through a pipelined sum of squares, and
 // a packet's training group is queued once the last of its terms is in the accumulator.
 `include "dh_assert.svh"
 
@@ -74,12 +75,12 @@ module dh_est_ingress
   localparam int unsigned TRAIN_DEPTH = N_CTX;
   localparam int unsigned TRAIN_PTR_W = $clog2(TRAIN_DEPTH);
   localparam int unsigned TRAIN_FILL_W = $clog2(TRAIN_DEPTH + 1);
-  // Noise power: squares, I^2 + Q^2, one adder level per stage, then the accumulator
+  // Noise power: samples, partial products, squares, then a carry-save sum resolved in three chunks
   localparam int unsigned SQ_W = 2 * IQ_W;
-  localparam int unsigned TERM_W = SQ_W + ANT_W;
-  localparam int unsigned NZ_DEPTH = 3 + ANT_W;
-  localparam int unsigned ACC_LO_W = NSUM_W / 2;
-  localparam int unsigned ACC_HI_W = NSUM_W - ACC_LO_W;
+  localparam int unsigned HALF_W = IQ_W / 2;
+  localparam int unsigned NZ_DEPTH = 2;
+  localparam int unsigned CSA_IN = 2 * N_ANT + 2;
+  localparam int unsigned CHUNK_W = NSUM_W / 3;
 
   typedef enum logic [1:0] {
     PKT_NONE  = 2'd0,
@@ -101,17 +102,64 @@ module dh_est_ingress
 
   typedef logic [N_LTF-1:0][SLOT_IDX_W-1:0] train_slots_t;
 
-  // Slots of the first count training symbols
-  function automatic logic [N_SLOTS-1:0] training_mask(input logic [LTF_CNT_W-1:0] count,
-                                                       input train_slots_t slots);
-    logic [N_SLOTS-1:0] mask;
-    mask = '0;
-    for (int unsigned n = 0; n < N_LTF; n++) begin
-      if (LTF_CNT_W'(n) < count) begin
-        mask[slots[n]] = 1'b1;
+  // Partial products of x^2 with x = 2^8 h + l, h signed and l unsigned
+  typedef struct packed {
+    logic [IQ_W-1:0]      high;
+    logic signed [IQ_W:0] middle;
+    logic [IQ_W-1:0]      low;
+  } partial_t;
+
+  function automatic partial_t partials(input logic signed [IQ_W-1:0] x);
+    partial_t p;
+    p.high = IQ_W'($signed(x[IQ_W-1:HALF_W]) * $signed(x[IQ_W-1:HALF_W]));
+    p.middle = (IQ_W + 1)'($signed(x[IQ_W-1:HALF_W]) * $signed({1'b0, x[HALF_W-1:0]}));
+    p.low = IQ_W'(x[HALF_W-1:0] * x[HALF_W-1:0]);
+    return p;
+  endfunction
+
+  // x^2 = 2^16 h^2 + 2^9 h l + l^2. The sum is never negative and below 2^31, so it is formed modulo
+  // 2^32 with the middle term sign-extended.
+  function automatic logic [SQ_W-1:0] square_of(input partial_t p);
+    return {p.high, {IQ_W{1'b0}}} +
+        {{(SQ_W - IQ_W - HALF_W - 2) {p.middle[IQ_W]}}, p.middle, {(HALF_W + 1) {1'b0}}} +
+        {{IQ_W{1'b0}}, p.low};
+  endfunction
+
+  // Carry-save reduction of the terms to a sum and a carry vector, modulo 2^NSUM_W, in rounds of 3:2
+  // compressors. The number of terms in each round follows from CSA_IN alone.
+  function automatic logic [1:0][NSUM_W-1:0] compress(input logic [CSA_IN-1:0][NSUM_W-1:0] terms);
+    logic [CSA_IN-1:0][NSUM_W-1:0] level;
+    logic [CSA_IN-1:0][NSUM_W-1:0] next;
+    logic [NSUM_W-1:0] a;
+    logic [NSUM_W-1:0] b;
+    logic [NSUM_W-1:0] c;
+    int unsigned count;
+    int unsigned groups;
+    level = terms;
+    count = CSA_IN;
+    for (int unsigned round = 0; round < CSA_IN; round++) begin
+      if (count > 2) begin
+        groups = count / 3;
+        next   = '0;
+        for (int unsigned g = 0; g < CSA_IN / 3; g++) begin
+          if (g < groups) begin
+            a = level[3*g];
+            b = level[3*g+1];
+            c = level[3*g+2];
+            next[2*g] = a ^ b ^ c;
+            next[2*g+1] = ((a & b) | (a & c) | (b & c)) << 1;
+          end
+        end
+        for (int unsigned r = 0; r < 2; r++) begin
+          if (3 * groups + r < count) begin
+            next[2*groups+r] = level[3*groups+r];
+          end
+        end
+        level = next;
+        count = 2 * groups + count % 3;
       end
     end
-    return mask;
+    return {level[1], level[0]};
   endfunction
 
   function automatic logic [DATA_PTR_W-1:0] data_ptr_next(input logic [DATA_PTR_W-1:0] ptr);
@@ -138,6 +186,7 @@ module dh_est_ingress
   logic          [      TAG_W-1:0] pkt_tag_q;
   logic          [  LTF_CNT_W-1:0] ltf_q;
   train_slots_t                    train_slots_q;
+  logic          [    N_SLOTS-1:0] pkt_mask_q;
   logic          [   SYMBOL_W-1:0] next_symbol_q;
 
   // Contexts
@@ -162,30 +211,53 @@ module dh_est_ingress
   logic          [      TAG_W-1:0] pkt_tag_d;
   logic          [  LTF_CNT_W-1:0] ltf_d;
   train_slots_t                    train_slots_d;
+  logic          [    N_SLOTS-1:0] pkt_mask_d;
+  logic                            release_pkt;
+  logic                            release_one;
+  logic          [    N_SLOTS-1:0] slot_now_mask;
   logic          [   SYMBOL_W-1:0] next_symbol_d;
   logic          [      N_CTX-1:0] ctx_busy_d;
   logic          [      N_CTX-1:0] self_free_d;
-  logic          [    N_SLOTS-1:0] release_d;
   logic                            held_d;
 
-  // Beat checks
+  // Beat at the port
   logic                            accept;
-  logic                            first_beat;
-  logic                            symbol_end;
-  logic                            tone_ok;
-  logic                            at_last_tone;
-  logic                            tlast_fault;
-  logic                            checking;
-  logic                            malformed_now;
+  logic                            port_first;
+  logic                            port_tone_ok;
+  logic                            port_tlast_fault;
 
-  assign first_beat    = !in_symbol_q;
-  assign accept        = s_fft_tvalid_i && s_fft_tready_o;
-  assign symbol_end    = accept && s_fft_tlast_i;
-  assign tone_ok       = (user.tone == TONE_W'(expected_q));
-  assign at_last_tone  = (expected_q == LAST_TONE);
-  assign tlast_fault   = (s_fft_tlast_i != at_last_tone);
+  assign port_first       = !in_symbol_q;
+  assign accept           = s_fft_tvalid_i && s_fft_tready_o;
+  assign port_tone_ok     = (user.tone == TONE_W'(expected_q));
+  assign port_tlast_fault = (s_fft_tlast_i != (expected_q == LAST_TONE));
+
+  // Accepted beat, for the packet rules in the next cycle
+  logic                          beat_valid_q;
+  logic                          beat_first_q;
+  logic                          beat_flag_first_q;
+  logic                          beat_flag_train_q;
+  logic            [  TAG_W-1:0] beat_tag_q;
+  logic                          beat_last_q;
+  logic                          beat_tone_ok_q;
+  logic                          beat_tlast_fault_q;
+  logic                          beat_ctx_q;
+  logic            [TONE_AW-1:0] beat_tone_q;
+  dh_est_samples_t               beat_samples_q;
+  tone_info_t                    beat_info_q;
+
+  // Packet rules on the registered beat
+  logic                          beat;
+  logic                          first_beat;
+  logic                          symbol_end;
+  logic                          checking;
+  logic                          malformed_now;
+  logic                          proc_in_symbol_q;
+
+  assign beat          = beat_valid_q;
+  assign first_beat    = beat_first_q;
+  assign symbol_end    = beat && beat_last_q;
   assign checking      = first_beat || !malformed_q;
-  assign malformed_now = !checking || !tone_ok || tlast_fault;
+  assign malformed_now = !checking || !beat_tone_ok_q || beat_tlast_fault_q;
 
   // Tone map copy: control state, reset to all null, so it sits in flops rather than a RAM
   tone_info_t [N_TONES-1:0] tmap_q;
@@ -240,53 +312,95 @@ module dh_est_ingress
   assign tmap_kind_o  = readback_q.kind;
   assign tmap_noise_o = readback_q.noise;
 
-  // Packet close: before a first beat at the same edge, or after the symbol in progress
+  // Packet close: before a first beat of the same edge, or after the symbol in progress. The close comes
+  // from a register a cycle after its write, in step with the registered beat.
   logic close_before;
   logic close_late;
   logic close_after;
 
-  assign close_before = close_i && !in_symbol_q;
-  assign close_late = close_pending_q || (close_i && in_symbol_q);
+  assign close_before = close_i && !proc_in_symbol_q;
+  assign close_late = close_pending_q || (close_i && proc_in_symbol_q);
   assign close_after = close_late && symbol_end;
   assign close_pending_d = close_late && !symbol_end;
 
   // First beat classification, on the packet state after an immediate close
-  packet_state_e pkt_open;
-  logic          opening;
-  logic          want_train;
-  logic          want_data;
-  logic          needs_slot;
-  logic          start_ok;
-  logic          ends_packet;
-  logic          early_end;
+  packet_state_e                  pkt_open;
+  logic                           opening;
+  logic                           take;
+  logic                           alloc;
+  logic          [SLOT_IDX_W-1:0] slot_now;
+  logic                           want_train;
+  logic                           want_data;
+  logic                           needs_slot;
+  logic                           start_ok;
+  logic                           ends_packet;
+  logic                           early_end;
 
   assign pkt_open = (close_before && (pkt_q inside {PKT_TRAIN, PKT_OPEN})) ? PKT_NONE : pkt_q;
-  assign opening = user.first && user.train;
-  assign want_train = !user.first && user.train && (pkt_open == PKT_TRAIN);
-  assign want_data = !user.first && !user.train && (pkt_open == PKT_OPEN);
+  assign opening = beat_flag_first_q && beat_flag_train_q;
+  assign want_train = !beat_flag_first_q && beat_flag_train_q && (pkt_open == PKT_TRAIN);
+  assign want_data = !beat_flag_first_q && !beat_flag_train_q && (pkt_open == PKT_OPEN);
   assign needs_slot = opening || want_train || want_data;
-  assign start_ok = (!needs_slot || slot_free_valid_i) && (!opening || !ctx_busy_q[next_ctx_q]);
+  assign alloc = beat && first_beat && needs_slot;
+
+  // Start condition at the port for each combination of the flags, on the packet state after the
+  // registered beat, so TUSER only steers the last mux. A slot taken by the registered beat is not yet out
+  // of the free index, so a first beat that needs one waits a cycle then (only after a one-beat symbol).
+  logic slot_ok;
+  logic start_ok_open;
+  logic start_ok_train;
+  logic start_ok_data;
+
+  assign slot_ok        = slot_free_valid_i && !alloc;
+  assign start_ok_open  = slot_ok && !ctx_busy_q[next_ctx_q];
+  assign start_ok_train = (pkt_d != PKT_TRAIN) || slot_ok;
+  assign start_ok_data  = (pkt_d != PKT_OPEN) || slot_ok;
+
+  always_comb begin
+    unique case ({
+      user.first, user.train
+    })
+      2'b11:   start_ok = start_ok_open;
+      2'b10:   start_ok = 1'b1;
+      2'b01:   start_ok = start_ok_train;
+      default: start_ok = start_ok_data;
+    endcase
+  end
+
   // Without a beat offered the flags are not looked at, so TREADY stays known while TUSER is idle
   assign s_fft_tready_o = rst_ni && (in_symbol_q || !s_fft_tvalid_i || start_ok);
 
-  assign ends_packet = user.first || (user.train && (pkt_open == PKT_OPEN)) ||
-      (!user.train && (pkt_open == PKT_TRAIN));
-  assign early_end = close_before || (accept && first_beat && ends_packet);
+  assign ends_packet = beat_flag_first_q || (beat_flag_train_q && (pkt_open == PKT_OPEN)) ||
+      (!beat_flag_train_q && (pkt_open == PKT_TRAIN));
+  assign early_end = close_before || (beat && first_beat && ends_packet);
+
+  // Context take at the accepting edge, from flops and the beat's flags, because it reaches the tone map
+  // refusal in the same cycle
+  assign take = s_fft_tvalid_i && port_first && user.first && user.train && start_ok_open;
+
+  // Slot of the symbol at this beat, and the release of the packet's training slots or of this one. The
+  // packet mask already holds the slot of a training symbol in progress, so every release is a mask from
+  // flops gated by the rules.
+  assign slot_now = first_beat ? slot_free_index_i : sym_slot_q;
+
+  always_comb begin
+    slot_now_mask = '0;
+    slot_now_mask[slot_now] = 1'b1;
+  end
+
 
   // Symbol and packet rules
-  symbol_mode_e                       mode_now;
-  logic              [SLOT_IDX_W-1:0] slot_now;
-  logic                               take;
-  logic                               group_capture;
-  logic                               ev_bad;
-  logic                               ev_no_packet;
-  logic                               ev_dropped;
-  logic                               nz_first;
-  logic                               nz_last;
-  logic              [           1:0] push_valid_d;
-  dh_est_data_desc_t [           1:0] push_desc_d;
-  dh_est_data_desc_t                  data_entry;
-  dh_est_data_desc_t                  end_entry;
+  symbol_mode_e            mode_now;
+  logic                    group_capture;
+  logic                    ev_bad;
+  logic                    ev_no_packet;
+  logic                    ev_dropped;
+  logic                    nz_first;
+  logic                    nz_last;
+  logic              [1:0] push_valid_d;
+  dh_est_data_desc_t [1:0] push_desc_d;
+  dh_est_data_desc_t       data_entry;
+  dh_est_data_desc_t       end_entry;
 
   always_comb begin
     pkt_d             = pkt_open;
@@ -294,13 +408,14 @@ module dh_est_ingress
     pkt_tag_d         = pkt_tag_q;
     ltf_d             = ltf_q;
     train_slots_d     = train_slots_q;
+    pkt_mask_d        = pkt_mask_q;
+    release_pkt       = 1'b0;
+    release_one       = 1'b0;
     next_symbol_d     = next_symbol_q;
     sym_mode_d        = sym_mode_q;
     sym_slot_d        = sym_slot_q;
     sym_index_d       = sym_index_q;
-    release_d         = '0;
     self_free_d       = '0;
-    take              = 1'b0;
     group_capture     = 1'b0;
     ev_bad            = 1'b0;
     ev_no_packet      = 1'b0;
@@ -308,8 +423,6 @@ module dh_est_ingress
     nz_first          = 1'b0;
     nz_last           = 1'b0;
     push_valid_d      = '0;
-    push_desc_d       = '0;
-
     data_entry        = '0;
     data_entry.slot   = sym_slot_q;
     data_entry.ctx    = pkt_ctx_q;
@@ -319,6 +432,9 @@ module dh_est_ingress
     end_entry         = '0;
     end_entry.last    = 1'b1;
     end_entry.ctx     = pkt_ctx_q;
+    push_desc_d[0]    = data_entry;
+    push_desc_d[1]    = end_entry;
+
 
     // End of the open packet before this beat
     if (early_end) begin
@@ -326,25 +442,24 @@ module dh_est_ingress
         push_valid_d[0] = 1'b1;
         push_desc_d[0]  = end_entry;
       end else if (pkt_q == PKT_TRAIN) begin
-        release_d |= training_mask(ltf_q, train_slots_q);
+        release_pkt = 1'b1;
         self_free_d[pkt_ctx_q] = 1'b1;
       end
     end
 
     // First beat
     mode_now = sym_mode_q;
-    if (accept && first_beat) begin
+    if (beat && first_beat) begin
       mode_now = SYM_DROP;
       if (opening) begin
-        take          = 1'b1;
         pkt_d         = PKT_TRAIN;
-        pkt_ctx_d     = next_ctx_q;
-        pkt_tag_d     = user.tag;
+        pkt_ctx_d     = beat_ctx_q;
+        pkt_tag_d     = beat_tag_q;
         ltf_d         = '0;
         next_symbol_d = '0;
         mode_now      = SYM_TRAIN;
         nz_first      = 1'b1;
-      end else if (user.first) begin
+      end else if (beat_flag_first_q) begin
         pkt_d  = PKT_BAD;
         ev_bad = 1'b1;
       end else if (want_train) begin
@@ -353,10 +468,10 @@ module dh_est_ingress
         mode_now      = SYM_DATA;
         sym_index_d   = next_symbol_q;
         next_symbol_d = next_symbol_q + 1'b1;
-      end else if (user.train && (pkt_open == PKT_OPEN)) begin
+      end else if (beat_flag_train_q && (pkt_open == PKT_OPEN)) begin
         pkt_d  = PKT_BAD;
         ev_bad = 1'b1;
-      end else if (!user.train && (pkt_open == PKT_TRAIN)) begin
+      end else if (!beat_flag_train_q && (pkt_open == PKT_TRAIN)) begin
         pkt_d  = PKT_BAD;
         ev_bad = 1'b1;
       end else if (pkt_open == PKT_NONE) begin
@@ -366,12 +481,12 @@ module dh_est_ingress
       sym_slot_d = slot_free_index_i;
       if (mode_now == SYM_TRAIN) begin
         train_slots_d[ltf_d] = slot_free_index_i;
+        pkt_mask_d = (opening ? '0 : pkt_mask_q) | slot_now_mask;
       end
     end
-    slot_now = (accept && first_beat) ? slot_free_index_i : sym_slot_q;
 
     // A fault in a training symbol makes its packet bad
-    if (accept && checking && (!tone_ok || tlast_fault) && (mode_now == SYM_TRAIN)) begin
+    if (beat && checking && (!beat_tone_ok_q || beat_tlast_fault_q) && (mode_now == SYM_TRAIN)) begin
       ev_bad = 1'b1;
     end
 
@@ -380,7 +495,9 @@ module dh_est_ingress
       unique case (mode_now)
         SYM_TRAIN: begin
           if (malformed_now) begin
-            release_d |= training_mask(ltf_d + 1'b1, train_slots_d);
+            // A one-beat opener has no earlier training slots, and the mask still holds the old packet's
+            release_pkt            = !(first_beat && opening);
+            release_one            = 1'b1;
             self_free_d[pkt_ctx_d] = 1'b1;
             pkt_d                  = PKT_BAD;
             ev_dropped             = 1'b1;
@@ -395,11 +512,10 @@ module dh_est_ingress
         end
         SYM_DATA: begin
           if (malformed_now) begin
-            release_d[slot_now] = 1'b1;
-            ev_dropped = 1'b1;
+            release_one = 1'b1;
+            ev_dropped  = 1'b1;
           end else begin
             push_valid_d[0] = 1'b1;
-            push_desc_d[0]  = data_entry;
           end
         end
         default: ev_dropped = 1'b1;
@@ -409,12 +525,10 @@ module dh_est_ingress
     // Close after the symbol, which belongs to the packet
     if (close_after) begin
       if (pkt_d == PKT_OPEN) begin
-        push_valid_d[1]    = 1'b1;
-        push_desc_d[1]     = end_entry;
-        push_desc_d[1].ctx = pkt_ctx_d;
-        pkt_d              = PKT_NONE;
+        push_valid_d[1] = 1'b1;
+        pkt_d           = PKT_NONE;
       end else if (pkt_d == PKT_TRAIN) begin
-        release_d |= training_mask(ltf_d, train_slots_d);
+        release_pkt = 1'b1;
         self_free_d[pkt_ctx_d] = 1'b1;
         pkt_d = PKT_NONE;
       end
@@ -427,21 +541,20 @@ module dh_est_ingress
   logic [TONES_CNT_W-1:0] data_tones_now;
   logic [PILOT_CNT_W-1:0] pilot_tones_now;
 
-  assign is_data_tone = (prefetch_q.kind == DH_EST_KIND_DATA);
-  assign is_pilot_tone = (prefetch_q.kind == DH_EST_KIND_PILOT);
+  assign is_data_tone = (beat_info_q.kind == DH_EST_KIND_DATA);
+  assign is_pilot_tone = (beat_info_q.kind == DH_EST_KIND_PILOT);
   assign data_tones_now = first_beat ? '0 : data_tones_q;
   assign pilot_tones_now = first_beat ? '0 : pilot_tones_q;
 
+  assign in_symbol_d = accept ? !s_fft_tlast_i : in_symbol_q;
+  assign expected_d = accept ? (s_fft_tlast_i ? '0 : expected_q + 1'b1) : expected_q;
+
   always_comb begin
-    in_symbol_d   = in_symbol_q;
-    expected_d    = expected_q;
     malformed_d   = malformed_q;
     data_tones_d  = data_tones_q;
     pilot_tones_d = pilot_tones_q;
-    if (accept) begin
-      in_symbol_d   = !s_fft_tlast_i;
-      expected_d    = s_fft_tlast_i ? '0 : expected_q + 1'b1;
-      malformed_d   = !s_fft_tlast_i && malformed_now;
+    if (beat) begin
+      malformed_d   = !beat_last_q && malformed_now;
       data_tones_d  = data_tones_now + TONES_CNT_W'(is_data_tone);
       pilot_tones_d = pilot_tones_now + PILOT_CNT_W'(is_pilot_tone);
     end
@@ -463,28 +576,35 @@ module dh_est_ingress
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_symbol_q     <= 1'b0;
-      expected_q      <= '0;
-      sym_mode_q      <= SYM_DROP;
-      malformed_q     <= 1'b0;
-      sym_slot_q      <= '0;
-      sym_index_q     <= '0;
-      data_tones_q    <= '0;
-      pilot_tones_q   <= '0;
-      close_pending_q <= 1'b0;
-      pkt_q           <= PKT_NONE;
-      pkt_ctx_q       <= 1'b0;
-      pkt_tag_q       <= '0;
-      ltf_q           <= '0;
-      train_slots_q   <= '0;
-      next_symbol_q   <= '0;
-      ctx_busy_q      <= '0;
-      next_ctx_q      <= 1'b0;
-      ctx_cfg_q       <= '0;
-      self_free_q     <= '0;
-      held_q          <= 1'b0;
+      in_symbol_q      <= 1'b0;
+      proc_in_symbol_q <= 1'b0;
+      beat_valid_q     <= 1'b0;
+      expected_q       <= '0;
+      sym_mode_q       <= SYM_DROP;
+      malformed_q      <= 1'b0;
+      sym_slot_q       <= '0;
+      sym_index_q      <= '0;
+      data_tones_q     <= '0;
+      pilot_tones_q    <= '0;
+      close_pending_q  <= 1'b0;
+      pkt_q            <= PKT_NONE;
+      pkt_ctx_q        <= 1'b0;
+      pkt_tag_q        <= '0;
+      ltf_q            <= '0;
+      train_slots_q    <= '0;
+      pkt_mask_q       <= '0;
+      next_symbol_q    <= '0;
+      ctx_busy_q       <= '0;
+      next_ctx_q       <= 1'b0;
+      ctx_cfg_q        <= '0;
+      self_free_q      <= '0;
+      held_q           <= 1'b0;
     end else begin
-      in_symbol_q     <= in_symbol_d;
+      in_symbol_q  <= in_symbol_d;
+      beat_valid_q <= accept;
+      if (beat) begin
+        proc_in_symbol_q <= !beat_last_q;
+      end
       expected_q      <= expected_d;
       sym_mode_q      <= sym_mode_d;
       malformed_q     <= malformed_d;
@@ -498,6 +618,7 @@ module dh_est_ingress
       pkt_tag_q       <= pkt_tag_d;
       ltf_q           <= ltf_d;
       train_slots_q   <= train_slots_d;
+      pkt_mask_q      <= pkt_mask_d;
       next_symbol_q   <= next_symbol_d;
       ctx_busy_q      <= ctx_busy_d;
       self_free_q     <= self_free_d;
@@ -509,7 +630,7 @@ module dh_est_ingress
     end
   end
 
-  assign slot_alloc_o  = accept && first_beat && needs_slot;
+  assign slot_alloc_o  = alloc;
   assign ctx_take_o    = take;
   assign ctx_take_id_o = next_ctx_q;
   assign ctx_cfg_o     = ctx_cfg_q;
@@ -524,14 +645,17 @@ module dh_est_ingress
   logic                             wr_en_q;
   logic            [SLOT_IDX_W-1:0] wr_index_q;
   logic            [   TONE_AW-1:0] wr_addr_q;
-  logic            [   TONE_AW-1:0] beat_tone_q;
-  dh_est_samples_t                  beat_samples_q;
-  logic            [   N_SLOTS-1:0] release_q;
+  logic            [   TONE_AW-1:0] wr_tone_q;
+  dh_est_samples_t                  wr_samples_q;
+  logic                             release_pkt_q;
+  logic                             release_one_q;
+  logic            [   N_SLOTS-1:0] release_mask_q;
+  logic            [   N_SLOTS-1:0] release_slot_q;
 
   always_comb begin
     wr_en_d   = 1'b0;
-    wr_addr_d = expected_q;
-    if (accept && !malformed_now) begin
+    wr_addr_d = beat_tone_q;
+    if (beat && !malformed_now) begin
       if (mode_now == SYM_TRAIN) begin
         wr_en_d = 1'b1;
       end else if (mode_now == SYM_DATA) begin
@@ -547,11 +671,17 @@ module dh_est_ingress
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_en_q   <= 1'b0;
-      release_q <= '0;
+      wr_en_q <= 1'b0;
+      release_pkt_q <= 1'b0;
+      release_one_q <= 1'b0;
+      release_mask_q <= '0;
+      release_slot_q <= '0;
     end else begin
-      wr_en_q   <= wr_en_d;
-      release_q <= release_d;
+      wr_en_q <= wr_en_d;
+      release_pkt_q <= release_pkt;
+      release_one_q <= release_one;
+      release_mask_q <= pkt_mask_q;
+      release_slot_q <= slot_now_mask;
     end
   end
 
@@ -560,32 +690,51 @@ module dh_est_ingress
       wr_index_q <= slot_now;
       wr_addr_q  <= wr_addr_d;
     end
+    if (wr_en_d) begin
+      wr_tone_q    <= beat_tone_q;
+      wr_samples_q <= beat_samples_q;
+    end
     if (accept) begin
-      beat_tone_q    <= expected_q;
-      beat_samples_q <= dh_est_samples_t'(s_fft_tdata_i);
+      beat_first_q       <= port_first;
+      beat_flag_first_q  <= user.first;
+      beat_flag_train_q  <= user.train;
+      beat_tag_q         <= user.tag;
+      beat_last_q        <= s_fft_tlast_i;
+      beat_tone_ok_q     <= port_tone_ok;
+      beat_tlast_fault_q <= port_tlast_fault;
+      beat_ctx_q         <= next_ctx_q;
+      beat_tone_q        <= expected_q;
+      beat_samples_q     <= dh_est_samples_t'(s_fft_tdata_i);
+      beat_info_q        <= prefetch_q;
     end
   end
 
-  assign slot_wr_en_o           = wr_en_q;
-  assign slot_wr_index_o        = wr_index_q;
-  assign slot_wr_addr_o         = wr_addr_q;
-  assign slot_wr_data_o.tone    = beat_tone_q;
-  assign slot_wr_data_o.samples = beat_samples_q;
-  assign slot_release_o         = release_q;
+  assign slot_wr_en_o = wr_en_q;
+  assign slot_wr_index_o = wr_index_q;
+  assign slot_wr_addr_o = wr_addr_q;
+  assign slot_wr_data_o.tone = wr_tone_q;
+  assign slot_wr_data_o.samples = wr_samples_q;
+  // The masks are captured every cycle and only the two decisions depend on the beat, which keeps the
+  // packet rules off the mask flops
+  assign slot_release_o = (release_pkt_q ? release_mask_q : '0) | (release_one_q ? release_slot_q : '0);
 
   // Noise power pipeline
-  logic [NZ_DEPTH-1:0]                        nz_add_q;
-  logic [NZ_DEPTH-1:0]                        nz_first_q;
-  logic [NZ_DEPTH-1:0]                        nz_last_q;
-  logic [   N_ANT-1:0][      1:0][  SQ_W-1:0] square_q;
-  logic [     ANT_W:0][N_ANT-1:0][TERM_W-1:0] tree_q;
-  logic [  ACC_LO_W:0]                        acc_lo_q;
-  logic [ACC_HI_W-1:0]                        acc_hi_q;
-  logic [  NCNT_W-1:0]                        acc_count_q;
-  logic                                       acc_last_q;
-  logic [  TERM_W-1:0]                        term;
-  logic                                       term_add;
-  logic                                       term_first;
+  logic     [NZ_DEPTH-1:0]                       nz_add_q;
+  logic     [NZ_DEPTH-1:0]                       nz_first_q;
+  logic     [NZ_DEPTH-1:0]                       nz_last_q;
+  partial_t [   N_ANT-1:0][       1:0]           partial_q;
+  logic     [   N_ANT-1:0][       1:0][SQ_W-1:0] square_q;
+  logic                                          noise_beat;
+  logic     [  CSA_IN-1:0][NSUM_W-1:0]           csa_in;
+  logic     [         1:0][NSUM_W-1:0]           csa_out;
+  logic     [  NSUM_W-1:0]                       acc_sum_q;
+  logic     [  NSUM_W-1:0]                       acc_carry_q;
+  logic     [  NCNT_W-1:0]                       acc_count_q;
+  logic                                          acc_last_q;
+  logic                                          term_add;
+  logic                                          term_first;
+
+  assign noise_beat = beat && (mode_now == SYM_TRAIN) && beat_info_q.noise;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -593,50 +742,94 @@ module dh_est_ingress
       nz_first_q <= '0;
       nz_last_q  <= '0;
     end else begin
-      nz_add_q   <= {nz_add_q[NZ_DEPTH-2:0], accept && (mode_now == SYM_TRAIN) && prefetch_q.noise};
+      nz_add_q   <= {nz_add_q[NZ_DEPTH-2:0], noise_beat};
       nz_first_q <= {nz_first_q[NZ_DEPTH-2:0], nz_first};
       nz_last_q  <= {nz_last_q[NZ_DEPTH-2:0], nz_last};
     end
   end
 
   always_ff @(posedge clk_i) begin
+    // The multipliers only toggle on beats of noise tones
     for (int unsigned a = 0; a < N_ANT; a++) begin
-      square_q[a][0] <= SQ_W'($signed(beat_samples_q[a].re) * $signed(beat_samples_q[a].re));
-      square_q[a][1] <= SQ_W'($signed(beat_samples_q[a].im) * $signed(beat_samples_q[a].im));
-      tree_q[0][a]   <= TERM_W'(square_q[a][0]) + TERM_W'(square_q[a][1]);
-    end
-    for (int unsigned l = 1; l <= ANT_W; l++) begin
-      for (int unsigned i = 0; i < N_ANT; i++) begin
-        if (i < (N_ANT >> l)) begin
-          tree_q[l][i] <= tree_q[l-1][2*i] + tree_q[l-1][2*i+1];
-        end else begin
-          tree_q[l][i] <= '0;
-        end
+      if (noise_beat) begin
+        partial_q[a][0] <= partials(beat_samples_q[a].re);
+        partial_q[a][1] <= partials(beat_samples_q[a].im);
+      end
+      if (nz_add_q[0]) begin
+        square_q[a][0] <= square_of(partial_q[a][0]);
+        square_q[a][1] <= square_of(partial_q[a][1]);
       end
     end
   end
 
-  assign term       = tree_q[ANT_W][0];
   assign term_add   = nz_add_q[NZ_DEPTH-1];
   assign term_first = nz_first_q[NZ_DEPTH-1];
 
-  // The accumulator adds in two halves and passes the low half's carry on a cycle later, so a 48-bit
-  // add never sits in one cycle. The sum is complete one cycle after the last term, with that carry.
+  // The squares join the running sum in carry-save form, so no carry runs the width of the sum in a cycle.
+  // The first term of a packet drops the previous sum.
+  always_comb begin
+    csa_in = '0;
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      if (term_add) begin
+        csa_in[2*a]   = NSUM_W'(square_q[a][0]);
+        csa_in[2*a+1] = NSUM_W'(square_q[a][1]);
+      end
+    end
+    if (!term_first) begin
+      csa_in[CSA_IN-2] = acc_sum_q;
+      csa_in[CSA_IN-1] = acc_carry_q;
+    end
+  end
+
+  assign csa_out = compress(csa_in);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_lo_q    <= '0;
-      acc_hi_q    <= '0;
+      acc_sum_q   <= '0;
+      acc_carry_q <= '0;
       acc_count_q <= '0;
       acc_last_q  <= 1'b0;
     end else begin
-      acc_lo_q <= (term_first ? '0 : {1'b0, acc_lo_q[ACC_LO_W-1:0]}) +
-          (term_add ? (ACC_LO_W + 1)'(term[ACC_LO_W-1:0]) : '0);
-      acc_hi_q <= (term_first ? '0 : acc_hi_q + ACC_HI_W'(acc_lo_q[ACC_LO_W])) +
-          (term_add ? ACC_HI_W'(term[TERM_W-1:ACC_LO_W]) : '0);
+      acc_sum_q   <= csa_out[0];
+      acc_carry_q <= csa_out[1];
       acc_count_q <= (term_first ? '0 : acc_count_q) + NCNT_W'(term_add);
-      acc_last_q <= nz_last_q[NZ_DEPTH-1];
+      acc_last_q  <= nz_last_q[NZ_DEPTH-1];
     end
   end
+
+  // Carry-propagate add of the final sum, a third of the width per cycle
+  logic [        1:0]              resolve_valid_q;
+  logic [ NCNT_W-1:0]              resolve_count_q;
+  logic [        1:0][CHUNK_W-1:0] resolve_sum_q;
+  logic [        1:0][CHUNK_W-1:0] resolve_carry_q;
+  logic [  CHUNK_W:0]              resolve_low_q;
+  logic [  CHUNK_W:0]              resolve_mid_q;
+  logic [CHUNK_W-1:0]              resolve_low_keep_q;
+  logic [CHUNK_W-1:0]              resolve_high;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resolve_valid_q <= '0;
+    end else begin
+      resolve_valid_q <= {resolve_valid_q[0], acc_last_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (acc_last_q) begin
+      resolve_low_q   <= (CHUNK_W + 1)'(acc_sum_q[CHUNK_W-1:0]) + (CHUNK_W + 1)'(acc_carry_q[CHUNK_W-1:0]);
+      resolve_sum_q <= acc_sum_q[NSUM_W-1:CHUNK_W];
+      resolve_carry_q <= acc_carry_q[NSUM_W-1:CHUNK_W];
+      resolve_count_q <= acc_count_q;
+    end
+    if (resolve_valid_q[0]) begin
+      resolve_mid_q <= (CHUNK_W + 1)'(resolve_sum_q[0]) + (CHUNK_W + 1)'(resolve_carry_q[0]) +
+          (CHUNK_W + 1)'(resolve_low_q[CHUNK_W]);
+      resolve_low_keep_q <= resolve_low_q[CHUNK_W-1:0];
+    end
+  end
+
+  assign resolve_high = resolve_sum_q[1] + resolve_carry_q[1] + CHUNK_W'(resolve_mid_q[CHUNK_W]);
 
   // Training group of the packet whose training just completed
   train_slots_t       group_slots_q;
@@ -656,8 +849,8 @@ module dh_est_ingress
   always_comb begin
     group_desc.slots       = group_slots_q;
     group_desc.ctx         = group_ctx_q;
-    group_desc.noise_sum   = {acc_hi_q + ACC_HI_W'(acc_lo_q[ACC_LO_W]), acc_lo_q[ACC_LO_W-1:0]};
-    group_desc.noise_count = acc_count_q;
+    group_desc.noise_sum   = {resolve_high, resolve_mid_q[CHUNK_W-1:0], resolve_low_keep_q};
+    group_desc.noise_count = resolve_count_q;
   end
 
   // Training queue
@@ -668,7 +861,7 @@ module dh_est_ingress
   logic                                  train_push;
   logic                                  train_pop;
 
-  assign train_push = acc_last_q;
+  assign train_push = resolve_valid_q[1];
   assign train_pop  = train_valid_o && train_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -749,8 +942,8 @@ module dh_est_ingress
     if (!rst_ni) begin
       ev_q <= '0;
     end else begin
-      ev_q.tone_order <= accept && checking && !tone_ok;
-      ev_q.tlast      <= accept && checking && tone_ok && tlast_fault;
+      ev_q.tone_order <= beat && checking && !beat_tone_ok_q;
+      ev_q.tlast      <= beat && checking && beat_tone_ok_q && beat_tlast_fault_q;
       ev_q.bad_packet <= ev_bad;
       ev_q.no_packet  <= ev_no_packet;
       ev_q.dropped    <= ev_dropped;
@@ -769,6 +962,8 @@ module dh_est_ingress
   // Slots and contexts
   `DH_ASSERT(AllocOnlyFree, slot_alloc_o |-> slot_free_valid_i)
   `DH_ASSERT(TakeOnlyFree, take |-> !ctx_busy_q[next_ctx_q])
+  `DH_ASSERT(TakeIsOpeningBeat, take == (accept && port_first && user.first && user.train))
+  `DH_ASSERT(OpenerTookContext, (beat && first_beat && opening) |-> ctx_busy_q[beat_ctx_q])
   `DH_ASSERT(ReleaseOnlyBusy, ctx_release_i |-> ctx_busy_q[ctx_release_id_i])
   `DH_ASSERT(SelfFreeOnlyBusy, (self_free_q & ~ctx_busy_q) == '0)
   `DH_ASSERT(SelfFreeNotReleased, ctx_release_i |-> !self_free_q[ctx_release_id_i])

@@ -292,9 +292,19 @@ module dh_est_regs
     tmap_wr_o.entry.kind  = dh_est_kind_e'(kind_write);
   end
 
-  // CMD is always legal. Decoding it apart from the shared legality term keeps the path from tmap_busy_i
-  // to the refusal out of the close, which reaches s_fft_tready_o.
-  assign close_o = write_access && (paddr_i == REG_CMD) && pwdata_i[0];
+  // CLOSE reaches the ingress one cycle after its write edge, from a flop, so no path runs from the APB
+  // pins through the packet rules to s_fft_tready_o or back to PSLVERR
+  logic close_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_q <= 1'b0;
+    end else begin
+      close_q <= write_ok && (paddr_i == REG_CMD) && pwdata_i[0];
+    end
+  end
+
+  assign close_o = close_q;
 
   // Sticky status, an event at the edge of a clear keeps its bit set
   always_comb begin
@@ -407,7 +417,7 @@ module dh_est_regs
   `DH_ASSERT(ErrorChangesNothing, pslverr_o |=> $stable({cfg_o, commit_timeout_o, tmap_index_q,
                                                          data_count_q, pilot_count_q, irq_enable_q}
                                                            ))
-  `DH_ASSERT(ErrorWritesNoToneMap, pslverr_o |-> !tmap_wr_o.we && !close_o)
+  `DH_ASSERT(ErrorWritesNoToneMap, pslverr_o |-> !tmap_wr_o.we)
   `DH_COVER(ClearMeetsEvent,
             write_ok && (paddr_i == REG_STATUS) && |(pwdata_i[STATUS_W-1:0] & events))
   `DH_COVER(TmapRefusedWhileHeld, write_access && (paddr_i == REG_TMAP_DATA) && tmap_busy_i)
