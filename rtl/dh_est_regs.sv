@@ -144,6 +144,15 @@ module dh_est_regs
       (PILOT_CNT_W + 1)'(new_pilot);
   assign data_count_next = data_count_q - DATA_COUNT_W'(old_data) + DATA_COUNT_W'(new_data);
 
+  // A TMAP_DATA write is taken when its value is legal and no packet is held. The hold comes late in the
+  // cycle from the FFT handshake, so it enters at the last gate.
+  logic tmap_legal;
+  logic tmap_write;
+
+  assign tmap_legal = (kind_write != 2'd3) && (train_write != 2'd3) &&
+      (pilot_count_next <= (PILOT_CNT_W + 1)'(MAX_PILOTS));
+  assign tmap_write = write_access && (paddr_i == REG_TMAP_DATA) && tmap_legal && !tmap_busy_i;
+
   // Address map
   always_comb begin
     mapped    = 1'b1;
@@ -196,8 +205,7 @@ module dh_est_regs
       end
       REG_TMAP_DATA: begin
         writable = 1'b1;
-        legal = !tmap_busy_i && (kind_write != 2'd3) && (train_write != 2'd3) &&
-            (pilot_count_next <= (PILOT_CNT_W + 1)'(MAX_PILOTS));
+        legal = tmap_legal && !tmap_busy_i;
         read_data = DATA_W'({tmap_noise_i, tmap_train_i, tmap_kind_i});
       end
       REG_TMAP_COUNT:      read_data = {11'd0, pilot_count_q, 5'd0, data_count_q};
@@ -265,9 +273,6 @@ module dh_est_regs
   end
 
   // Tone map window
-  logic tmap_write;
-
-  assign tmap_write = write_ok && (paddr_i == REG_TMAP_DATA);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
