@@ -82,6 +82,10 @@ module dh_est_ingress
   localparam int unsigned CSA_IN = 2 * N_ANT + 2;
   localparam int unsigned CHUNK_W = NSUM_W / 3;
 
+  if (N_TONES < 2) begin : g_tones_check
+    $error("dh_est_ingress takes a one-beat symbol for malformed and needs N_TONES of 2 or more");
+  end
+
   typedef enum logic [1:0] {
     PKT_NONE  = 2'd0,
     PKT_TRAIN = 2'd1,
@@ -341,17 +345,18 @@ module dh_est_ingress
   assign want_train = !beat_flag_first_q && beat_flag_train_q && (pkt_open == PKT_TRAIN);
   assign want_data = !beat_flag_first_q && !beat_flag_train_q && (pkt_open == PKT_OPEN);
   assign needs_slot = opening || want_train || want_data;
-  assign alloc = beat && first_beat && needs_slot;
+  // A one-beat symbol is malformed and dropped at once, so it takes no slot. Every slot taken is then
+  // for a symbol that goes on, and the beat behind it at the port is no first beat.
+  assign alloc = beat && first_beat && needs_slot && !beat_last_q;
 
   // Start condition at the port for each combination of the flags, on the packet state after the
-  // registered beat, so TUSER only steers the last mux. A slot taken by the registered beat is not yet out
-  // of the free index, so a first beat that needs one waits a cycle then (only after a one-beat symbol).
+  // registered beat, so TUSER only steers the last mux
   logic slot_ok;
   logic start_ok_open;
   logic start_ok_train;
   logic start_ok_data;
 
-  assign slot_ok        = slot_free_valid_i && !alloc;
+  assign slot_ok        = slot_free_valid_i;
   assign start_ok_open  = slot_ok && !ctx_busy_q[next_ctx_q];
   assign start_ok_train = (pkt_d != PKT_TRAIN) || slot_ok;
   assign start_ok_data  = (pkt_d != PKT_OPEN) || slot_ok;
@@ -495,9 +500,10 @@ module dh_est_ingress
       unique case (mode_now)
         SYM_TRAIN: begin
           if (malformed_now) begin
-            // A one-beat opener has no earlier training slots, and the mask still holds the old packet's
+            // A one-beat opener has no earlier training slots (the mask still holds the old packet's),
+            // and a one-beat symbol took no slot
             release_pkt            = !(first_beat && opening);
-            release_one            = 1'b1;
+            release_one            = !first_beat;
             self_free_d[pkt_ctx_d] = 1'b1;
             pkt_d                  = PKT_BAD;
             ev_dropped             = 1'b1;
@@ -512,7 +518,7 @@ module dh_est_ingress
         end
         SYM_DATA: begin
           if (malformed_now) begin
-            release_one = 1'b1;
+            release_one = !first_beat;
             ev_dropped  = 1'b1;
           end else begin
             push_valid_d[0] = 1'b1;
@@ -963,6 +969,7 @@ module dh_est_ingress
   `DH_ASSERT(AllocOnlyFree, slot_alloc_o |-> slot_free_valid_i)
   `DH_ASSERT(TakeOnlyFree, take |-> !ctx_busy_q[next_ctx_q])
   `DH_ASSERT(TakeIsOpeningBeat, take == (accept && port_first && user.first && user.train))
+  `DH_ASSERT(AllocNotAtPortFirst, alloc |-> in_symbol_q)
   `DH_ASSERT(OpenerTookContext, (beat && first_beat && opening) |-> ctx_busy_q[beat_ctx_q])
   `DH_ASSERT(ReleaseOnlyBusy, ctx_release_i |-> ctx_busy_q[ctx_release_id_i])
   `DH_ASSERT(SelfFreeOnlyBusy, (self_free_q & ~ctx_busy_q) == '0)
