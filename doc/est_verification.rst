@@ -147,7 +147,8 @@ Most tests run in the 64-tone build (``4x4_t64``) for speed. Seeds are fixed in 
      - CMD.CLOSE with no symbol in progress, within a data symbol (the symbol belongs to the packet) and with no
        packet open
    * - ``close_in_training``
-     - CMD.CLOSE between training symbols: the packet is discarded
+     - CMD.CLOSE between training symbols and within one that is not the last (the packet is discarded), and
+       within the last one (the set is sent and the packet ends)
    * - ``reset``
      - reset in training and with vectors waiting, the input resuming mid-symbol, an APB access phase and a
        first-symbol beat in the first cycle after reset, and an APB write cut by reset
@@ -164,6 +165,12 @@ Most tests run in the 64-tone build (``4x4_t64``) for speed. Seeds are fixed in 
    * - ``pilot_counts``
      - one pilot (Q of zero, no slope), two, three and sixteen pilots, and three adjacent pilots under random
        samples
+   * - ``h_saturation``
+     - training at full scale, with and without smoothing: in the 2x2 build the LS mean of the first stream
+       reaches 32767.5 and saturates (in the other builds the LS mean of 16-bit samples stays in range)
+   * - ``status_race``
+     - STATUS writes of one while one-beat symbols with no packet open set NO_PACKET and TLAST, so that writes
+       and events meet at one edge (the bit stays set)
    * - ``empty_map``
      - a map without data tones (sets and symbols without beats), then a map with pilots but no data tones
    * - ``random_mix``
@@ -184,6 +191,5 @@ runs the same files with the model's shared library, built with the build's ``DH
 Not covered
 -----------
 
-The bench does not place a STATUS event and a STATUS write on the same edge, a COMMIT_TIMEOUT write on a
-set's TLAST edge, or a CMD.CLOSE write on the edge of a symbol's first or last beat. The accuracy targets against the float model and the end-to-end tests with the detector
+The bench does not place a COMMIT_TIMEOUT write on a set's TLAST edge, or a CMD.CLOSE write on the edge of a symbol's first or last beat. The accuracy targets against the float model and the end-to-end tests with the detector
 attached are outside this bench.

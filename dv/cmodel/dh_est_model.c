@@ -281,6 +281,7 @@ static struct {
   uint32_t commit_timeout;
   uint32_t tmap_index;
   uint32_t status;
+  uint32_t status_now;
   uint32_t irq_enable;
   uint32_t counter[CNT_COUNT];
   uint32_t last_noise;
@@ -327,8 +328,10 @@ static struct {
   int symbols_capacity;
 } m;
 
+/* STATUS bits set at the current edge survive a write of one at that edge */
 static void event(uint32_t status_bit, int counter) {
   m.status |= status_bit;
+  m.status_now |= status_bit;
   if (counter >= 0) {
     m.counter[counter]++;
   }
@@ -853,6 +856,7 @@ int dh_est_model_fft_beat(const dh_est_cplx_t samples[DH_N_ANT], uint32_t tuser,
 
 /* Commit window, one edge */
 void dh_est_model_clock(int commit) {
+  m.status_now = 0;
   if (!m.window_active) {
     return;
   }
@@ -1115,7 +1119,7 @@ static int write_register(uint32_t addr, uint32_t data) {
       return 0;
     }
     case DH_EST_REG_STATUS:
-      m.status &= ~(data & DH_EST_STATUS_MASK);
+      m.status &= ~(data & DH_EST_STATUS_MASK & ~m.status_now);
       return 0;
     case DH_EST_REG_IRQ_ENABLE:
       m.irq_enable = data & DH_EST_STATUS_MASK;

@@ -161,7 +161,9 @@ int dh_est_rotate_tone(const dh_est_cplx_t y[DH_N_ANT], int tone, uint32_t phase
 /* Transaction level. Calls follow the rising edges in order. At one edge, a bench reports the m_y beats
    accepted first, then dh_est_model_clock, then the m_chan beats accepted, s_fft beats and APB accesses.
    An s_fft beat and a register write at the same edge go beat first, because the snapshot takes the old
-   value. */
+   value. dh_est_model_clock opens an edge: a STATUS event reported after it survives a STATUS write of one
+   at that edge. The model sets the events of the inputs, of SET_SENT and of COMMIT_TIMEOUT at their edge,
+   and the computed ones (NO_TRAINED, SATURATION, NO_PILOT) when a set or symbol is queued. */
 void dh_est_model_reset(void);
 int dh_est_model_apb(int write, uint32_t addr, uint32_t wdata, uint32_t *rdata); /* returns PSLVERR */
 int dh_est_model_fft_beat(const dh_est_cplx_t samples[DH_N_ANT], uint32_t tuser, int tlast);

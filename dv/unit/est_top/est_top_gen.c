@@ -441,6 +441,28 @@ void est_gen_symbol(int flags, int tag, int source, int fault, int position) {
   }
 }
 
+/* Training symbol n whose LS sum of stream 0 is the largest that the input format allows on every trained
+   tone */
+void est_gen_full_scale_training(int symbol, int tag) {
+  int k;
+  uint32_t flags = DH_EST_FFT_TRAIN | (symbol == 0 ? DH_EST_FFT_FIRST : 0) |
+                   (((uint32_t)tag & 0xFFFF) << DH_EST_FFT_TAG_SHIFT);
+  for (k = 0; k < N_TONES; k++) {
+    beat_t b;
+    int r;
+    int t = (g.tmap[k] >> 2) & 3;
+    int l = t == DH_EST_TRAIN_PLUS ? 1 : (t == DH_EST_TRAIN_MINUS ? -1 : 0);
+    memset(&b, 0, sizeof(b));
+    for (r = 0; r < N_ANT; r++) {
+      b.re[r] = (l * dh_est_p_sign(0, symbol) >= 0) ? 32767 : -32768;
+      b.im[r] = (l * dh_est_p_sign(0, symbol) >= 0) ? 32767 : -32768;
+    }
+    b.tuser = (uint32_t)k | (k == 0 ? flags : other_beat_flags());
+    b.last = k == N_TONES - 1;
+    push(&b);
+  }
+}
+
 int est_gen_pending(void) { return (int)g.count; }
 
 void est_gen_clear(void) {

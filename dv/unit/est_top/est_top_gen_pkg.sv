@@ -86,6 +86,11 @@ package est_top_gen_pkg;
     input int position
   );
 
+  import "DPI-C" function void est_gen_full_scale_training(
+    input int symbol,
+    input int tag
+  );
+
   import "DPI-C" function int est_gen_pending();
 
   import "DPI-C" function void est_gen_clear();

@@ -56,7 +56,7 @@ endtask
 // Smoothing off, then every tap length, and a filter whose own tap is zero
 task automatic test_smoothing();
   int settings[8][2] = '{
-      '{'h19, 'h01020304},
+      '{'h1C, 'h01020304},
       '{'h1D, 'h00000001},
       '{'h1D, 'h00000101},
       '{'h1D, 'h00010203},
@@ -88,7 +88,7 @@ task automatic test_band_edges();
   setup_map(MAP_EDGES, TRAIN_SPARSE, 0, -1);
   packets(1, 2, MOD_QPSK, CHAN_TAPS);
   wait_input_done();
-  configure('h19, 'h01020304, 0, (default_stream_signs() << 16) | 4, 'h0202, 'h0100);
+  configure('h1C, 'h01020304, 0, (default_stream_signs() << 16) | 4, 'h0202, 'h0100);
   packets(1, 2, MOD_QPSK, CHAN_TAPS);
   drain();
   check_status();
@@ -101,7 +101,7 @@ task automatic test_training_2x();
   setup_map(MAP_STANDARD, TRAIN_SECOND, 1, -1);
   packets(1, 3, MOD_16QAM, CHAN_TAPS);
   wait_input_done();
-  configure('h19, 'h01020304, 0, (default_stream_signs() << 16) | 4, 'h0202, 'h0100);
+  configure('h1C, 'h01020304, 0, (default_stream_signs() << 16) | 4, 'h0202, 'h0100);
   packets(1, 3, MOD_16QAM, CHAN_TAPS);
   wait_input_done();
   configure('h1D, 'h00000102, 0, (default_stream_signs() << 16) | 4, 'h0202, 'h0100);
@@ -140,8 +140,9 @@ task automatic test_zero_pilots();
   void'(est_gen_tmap(MAP_STANDARD, TRAIN_ALL, 1, -1));
   for (int k = 0; k < N_TONES; k++)
     if ((est_gen_tmap_entry(k) & 3) == 2) void'(est_gen_set_tmap_entry(k, 2));
+  close_open_packet();
   program_tmap();
-  configure('h19, 'h01020304, 0, (default_stream_signs() << 16) | 4, 'h0202, 'h0100);
+  configure('h1C, 'h01020304, 0, (default_stream_signs() << 16) | 4, 'h0202, 'h0100);
   packets(1, 3, MOD_16QAM, CHAN_TAPS);
   drain();
   check_status();
@@ -439,8 +440,60 @@ task automatic test_close_in_training();
   wait_input_done();
   packets(1, 2, MOD_QPSK);
   drain();
+
+  // Within a training symbol that is not the last: the packet is discarded after its TLAST
+  start = fft_beats;
+  raw_training(tag_of(81), RAW_RANDOM);
+  est_gen_symbol(0, 0, RAW_RANDOM, FAULT_NONE, 0);
+  while (fft_beats < start + N_TONES / 2) @(posedge clk);
+  check("a training symbol is in progress at the close", dh_est_dpi_in_symbol(), 1);
+  write_reg(REG_CMD, 1);
+  drain();
+
+  // Within the last training symbol: the set is sent and the packet ends
+  start = fft_beats;
+  raw_training(tag_of(82), RAW_RANDOM);
+  est_gen_symbol(0, 0, RAW_RANDOM, FAULT_NONE, 0);
+  while (fft_beats < start + (N_LTF - 1) * N_TONES + N_TONES / 2) @(posedge clk);
+  check("the last training symbol is in progress at the close", dh_est_dpi_in_symbol(), 1);
+  write_reg(REG_CMD, 1);
+  packets(1, 1, MOD_QPSK);
+  drain();
   check_status();
 endtask
+
+// Training that drives the channel to full scale: in the 2x2 build the LS mean of the first stream
+// reaches 32767.5 and saturates, with and without smoothing
+task automatic test_h_saturation();
+  traffic_knobs(5, READY_RANDOM, 80, READY_RANDOM, 80);
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  for (int round = 0; round < 2; round++) begin
+    if (round == 1)
+      configure('h1C, 'h01020304, 0, (default_stream_signs() << 16) | 4, 'h0202, 'h0100);
+    for (int n = 0; n < N_LTF; n++) est_gen_full_scale_training(n, tag_of(96 + round));
+    est_gen_symbol(0, 0, RAW_EXTREME, FAULT_NONE, 0);
+    est_gen_symbol(0, 0, RAW_RANDOM, FAULT_NONE, 0);
+    wait_input_done();
+  end
+  drain();
+  check_status();
+endtask
+
+// STATUS writes of one while input events set the same bits: one-beat symbols with no packet open, each
+// setting NO_PACKET and TLAST at its beat
+task automatic test_status_race();
+  traffic_knobs(30, READY_RANDOM, 80, READY_RANDOM, 80);
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  for (int n = 0; n < 300; n++) est_gen_symbol(0, 0, RAW_RANDOM, FAULT_TLAST_EARLY, 0);
+  while (est_gen_pending() > 0) write_reg(REG_STATUS, (est_gen_random(2) ? 'h0A : 'h02));
+  drain();
+  $display("MEASURE STATUS writes at the edge of an input event: %0d", status_races);
+  check("a STATUS write met an event at one edge", status_races > 0, 1);
+  check_status();
+endtask
+
 
 // CMD.CLOSE after a packet went bad: the bad packet has already ended, so its symbols stay dropped
 task automatic test_close_bad_packet();
@@ -888,6 +941,8 @@ task automatic run_test(input string name);
     "full_size": test_full_size();
     "empty_map": test_empty_map();
     "pilot_counts": test_pilot_counts();
+    "h_saturation": test_h_saturation();
+    "status_race": test_status_race();
     "random_mix": test_random_mix();
     "apb_unaligned": test_apb_unaligned();
     default: fail($sformatf("unknown test %s", name));

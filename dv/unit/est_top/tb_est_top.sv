@@ -287,6 +287,7 @@ module tb_est_top;
   int y_beats = 0;
   int fft_beats = 0;
   int ctx_waits = 0;
+  int status_races = 0;
 
   function automatic string samples_text(input logic [SAMPLES_W-1:0] s);
     string t = "";
@@ -429,6 +430,7 @@ module tb_est_top;
            ));
     if (!pwrite && apb_check_data && prdata !== rdata)
       fail($sformatf("APB read 0x%03h: got 0x%08h, expected 0x%08h", paddr, prdata, rdata));
+    if (pwrite && paddr == REG_STATUS && s_fft_tvalid && s_fft_tready) status_races++;
     apb_rdata_q = prdata;
     apb_err_q   = pslverr;
   endtask
