@@ -191,5 +191,6 @@ runs the same files with the model's shared library, built with the build's ``DH
 Not covered
 -----------
 
-The bench does not place a COMMIT_TIMEOUT write on a set's TLAST edge, or a CMD.CLOSE write on the edge of a symbol's first or last beat. The accuracy targets against the float model and the end-to-end tests with the detector
-attached are outside this bench.
+The bench does not place a COMMIT_TIMEOUT write on a set's TLAST edge, or a CMD.CLOSE write on the edge of a
+symbol's first or last beat. The accuracy targets against the float model and the end-to-end tests with the
+detector attached are outside this bench.
