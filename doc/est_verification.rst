@@ -149,6 +149,9 @@ Most tests run in the 64-tone build (``4x4_t64``) for speed. Seeds are fixed in 
    * - ``close_in_training``
      - CMD.CLOSE between training symbols and within one that is not the last (the packet is discarded), and
        within the last one (the set is sent and the packet ends)
+   * - ``close_same_edge``
+     - CMD.CLOSE at the edge that accepts a data symbol's first beat: the symbol belongs to the packet, and the
+       next one has no packet open
    * - ``reset``
      - reset in training and with vectors waiting, the input resuming mid-symbol, an APB access phase and a
        first-symbol beat in the first cycle after reset, and an APB write cut by reset
@@ -191,6 +194,5 @@ runs the same files with the model's shared library, built with the build's ``DH
 Not covered
 -----------
 
-The bench does not place a COMMIT_TIMEOUT write on a set's TLAST edge, or a CMD.CLOSE write on the edge of a
-symbol's first or last beat. The accuracy targets against the float model and the end-to-end tests with the
+The bench does not place a COMMIT_TIMEOUT write on a set's TLAST edge. The accuracy targets against the float model and the end-to-end tests with the
 detector attached are outside this bench.

@@ -884,6 +884,21 @@ task automatic same_edge_write(input logic [ADDR_W-1:0] addr, input logic [31:0]
   fft_manual = 1'b0;
 endtask
 
+// CMD.CLOSE at the edge that accepts a data symbol's first beat: the symbol belongs to the packet
+task automatic test_close_same_edge();
+  traffic_knobs(0, READY_RANDOM, 80, READY_RANDOM, 80);
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  packets(1, 1, MOD_QPSK);
+  wait_input_done();
+  repeat (5) @(posedge clk);
+  est_gen_symbol(0, 0, RAW_RANDOM, FAULT_NONE, 0);
+  same_edge_write(REG_CMD, 1, 1'b0);
+  est_gen_symbol(0, 0, RAW_RANDOM, FAULT_NONE, 0);
+  drain();
+  check_status();
+endtask
+
 task automatic test_same_edge();
   traffic_knobs(0, READY_RANDOM, 80, READY_RANDOM, 80);
   default_config();
@@ -937,6 +952,7 @@ task automatic run_test(input string name);
     "reset": test_reset();
     "registers": test_registers();
     "same_edge": test_same_edge();
+    "close_same_edge": test_close_same_edge();
     "random_corner": test_random_corner();
     "full_size": test_full_size();
     "empty_map": test_empty_map();
