@@ -152,6 +152,9 @@ Most tests run in the 64-tone build (``4x4_t64``) for speed. Seeds are fixed in 
    * - ``close_same_edge``
      - CMD.CLOSE at the edge that accepts a data symbol's first beat: the symbol belongs to the packet, and the
        next one has no packet open
+   * - ``timeout_same_edge``
+     - a COMMIT_TIMEOUT write at the edge that accepts a set's TLAST beat: the set keeps the old value (no
+       vector leaves after the new, shorter time)
    * - ``reset``
      - reset in training and with vectors waiting, the input resuming mid-symbol, an APB access phase and a
        first-symbol beat in the first cycle after reset, and an APB write cut by reset
@@ -194,5 +197,5 @@ runs the same files with the model's shared library, built with the build's ``DH
 Not covered
 -----------
 
-The bench does not place a COMMIT_TIMEOUT write on a set's TLAST edge. The accuracy targets against the float model and the end-to-end tests with the
+The accuracy targets against the float model and the end-to-end tests with the
 detector attached are outside this bench.

@@ -899,6 +899,57 @@ task automatic test_close_same_edge();
   check_status();
 endtask
 
+// A COMMIT_TIMEOUT write at the edge that accepts a set's TLAST beat: the set keeps the old value, so
+// with no commit its vectors wait the old 256 cycles, not the new 30
+task automatic test_timeout_same_edge();
+  traffic_knobs(0, READY_MANUAL, 0, READY_HIGH, 100);
+  commit_mode = COMMIT_NEVER;
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  packets(1, 2, MOD_QPSK);
+
+  // Every beat of the set but the TLAST beat, the last few one at a time
+  while (dh_est_dpi_chan_pending() == 0) @(posedge clk);
+  while (dh_est_dpi_chan_pending() > 4) begin
+    manual_ready = 1'b1;
+    @(posedge clk);
+    #0.1;
+  end
+  manual_ready = 1'b0;
+  repeat (3) @(posedge clk);
+  while (dh_est_dpi_chan_pending() > 1) begin
+    #0.1;
+    manual_ready = 1'b1;
+    @(posedge clk);
+    #0.1;
+    manual_ready = 1'b0;
+    repeat (2) @(posedge clk);
+  end
+  while (!(m_chan_tvalid && m_chan_tlast)) @(posedge clk);
+
+  // The write's access phase and the TLAST beat's ready in one cycle
+  #0.1;
+  psel = 1'b1;
+  penable = 1'b0;
+  pwrite = 1'b1;
+  paddr = REG_COMMIT_TIMEOUT;
+  pwdata = 30;
+  manual_ready = 1'b1;
+  @(posedge clk);
+  #0.1;
+  penable = 1'b1;
+  manual_ready = 1'b0;
+  @(posedge clk);
+  check("TLAST accepted at the write's edge", m_chan_tvalid && m_chan_tready && m_chan_tlast, 1);
+  check("write completes at the TLAST edge", pready, 1);
+  #0.1;
+  psel = 1'b0;
+  penable = 1'b0;
+  commit_timeout_reg = 256;
+  drain();
+  check_status();
+endtask
+
 task automatic test_same_edge();
   traffic_knobs(0, READY_RANDOM, 80, READY_RANDOM, 80);
   default_config();
@@ -953,6 +1004,7 @@ task automatic run_test(input string name);
     "registers": test_registers();
     "same_edge": test_same_edge();
     "close_same_edge": test_close_same_edge();
+    "timeout_same_edge": test_timeout_same_edge();
     "random_corner": test_random_corner();
     "full_size": test_full_size();
     "empty_map": test_empty_map();

@@ -24,6 +24,7 @@ module tb_est_top;
   localparam int READY_HIGH = 1;
   localparam int READY_BURSTS = 2;
   localparam int READY_PACED = 3;
+  localparam int READY_MANUAL = 4;
 
   // Targets of the interface specification (Latency, Data vectors)
   localparam int CHAN_LATENCY_MAX = 128;
@@ -200,6 +201,7 @@ module tb_est_top;
   end
 
   // Output ready: random, held high, bursts of held high, or the detector's pacing
+  bit manual_ready = 1'b0;
   int chan_burst = 0;
   int y_burst = 0;
   function automatic bit ready_value(input int mode, input int pct, inout int burst,
@@ -212,6 +214,7 @@ module tb_est_top;
         return (burst > 600) ? 1'b1 : (rand_below(100) < pct);
       end
       READY_PACED: return (cycle % period) < beats;
+      READY_MANUAL: return manual_ready;
       default: return rand_below(100) < pct;
     endcase
   endfunction
