@@ -197,5 +197,5 @@ runs the same files with the model's shared library, built with the build's ``DH
 Not covered
 -----------
 
-The accuracy targets against the float model and the end-to-end tests with the
-detector attached are outside this bench.
+The accuracy targets against the float model and the end-to-end tests with the detector attached are outside
+this bench.
