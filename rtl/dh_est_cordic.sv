@@ -11,9 +11,11 @@ module dh_est_cordic
   import dh_est_pkg::CORDIC_LAT;
   import dh_est_pkg::cordic_atan;
 #(
-    parameter  int unsigned IN_W  = 16,
-    parameter  int unsigned TAG_W = 1,
-    localparam int unsigned OUT_W = IN_W + 2
+    parameter  int unsigned IN_W      = 16,
+    parameter  int unsigned TAG_W     = 1,
+    // Without vectoring, in_vectoring_i must be low and its logic is left out
+    parameter  bit          VECTORING = 1'b1,
+    localparam int unsigned OUT_W     = IN_W + 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -43,7 +45,7 @@ module dh_est_cordic
 
   // Stage s holds the operand after s iterations
   logic   [     STAGES-1:0]              valid_q;
-  logic   [CORDIC_ITER-1:0]              vectoring_q;
+  logic   [CORDIC_ITER-1:0]              vectoring;
   coord_t [     STAGES-1:0]              x_q;
   coord_t [     STAGES-1:0]              y_q;
   logic   [     STAGES-1:0][ANGLE_W-1:0] z_q;
@@ -74,7 +76,7 @@ module dh_est_cordic
     x_fold = x_in;
     y_fold = y_in;
     z_fold = '0;
-    if (in_vectoring_i) begin
+    if (VECTORING && in_vectoring_i) begin
       if (in_x_i < 0) begin
         x_fold = -x_in;
         y_fold = -y_in;
@@ -112,47 +114,66 @@ module dh_est_cordic
   // Fold stage
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
-      vectoring_q[0] <= in_vectoring_i;
-      x_q[0]         <= x_fold;
-      y_q[0]         <= y_fold;
-      z_q[0]         <= z_fold;
-      tag_q[0]       <= in_tag_i;
+      x_q[0]   <= x_fold;
+      y_q[0]   <= y_fold;
+      z_q[0]   <= z_fold;
+      tag_q[0] <= in_tag_i;
     end
   end
 
-  // Iterations
-  for (genvar i = 0; i < CORDIC_ITER; i++) begin : g_iter
-    localparam logic [ANGLE_W-1:0] ATAN = cordic_atan(i);
+  // Mode of each stage's operation
+  if (VECTORING) begin : g_mode
+    logic [CORDIC_ITER-1:0] vectoring_q;
 
-    logic   counter_clockwise;
-    coord_t x_shift;
-    coord_t y_shift;
-
-    // Vectoring drives y to zero, rotation drives z to zero
-    assign counter_clockwise = vectoring_q[i] ? y_q[i][OUT_W-1] : !z_q[i][ANGLE_W-1];
-    assign x_shift = x_q[i] >>> i;
-    assign y_shift = y_q[i] >>> i;
-
-    if (i + 1 < CORDIC_ITER) begin : g_mode
-      always_ff @(posedge clk_i) begin
+    always_ff @(posedge clk_i) begin
+      if (in_valid_i) begin
+        vectoring_q[0] <= in_vectoring_i;
+      end
+      for (int i = 0; i + 1 < CORDIC_ITER; i++) begin
         if (valid_q[i]) begin
           vectoring_q[i+1] <= vectoring_q[i];
         end
       end
     end
 
+    assign vectoring = vectoring_q;
+  end else begin : g_rotation_only
+    assign vectoring = '0;
+  end
+
+  // Iterations. Both directions are summed at once and the direction only selects, to keep the
+  // direction bit's fan-out off the carry chains.
+  for (genvar i = 0; i < CORDIC_ITER; i++) begin : g_iter
+    localparam logic [ANGLE_W-1:0] ATAN = cordic_atan(i);
+
+    logic counter_clockwise;
+    coord_t x_shift;
+    coord_t y_shift;
+    coord_t x_ccw;
+    coord_t x_cw;
+    coord_t y_ccw;
+    coord_t y_cw;
+    logic [ANGLE_W-1:0] z_ccw;
+    logic [ANGLE_W-1:0] z_cw;
+
+    // Vectoring drives y to zero, rotation drives z to zero
+    assign counter_clockwise = vectoring[i] ? y_q[i][OUT_W-1] : !z_q[i][ANGLE_W-1];
+
+    assign x_shift = x_q[i] >>> i;
+    assign y_shift = y_q[i] >>> i;
+    assign x_ccw = x_q[i] - y_shift;
+    assign x_cw = x_q[i] + y_shift;
+    assign y_ccw = y_q[i] + x_shift;
+    assign y_cw = y_q[i] - x_shift;
+    assign z_ccw = z_q[i] - ATAN;
+    assign z_cw = z_q[i] + ATAN;
+
     always_ff @(posedge clk_i) begin
       if (valid_q[i]) begin
         tag_q[i+1] <= tag_q[i];
-        if (counter_clockwise) begin
-          x_q[i+1] <= x_q[i] - y_shift;
-          y_q[i+1] <= y_q[i] + x_shift;
-          z_q[i+1] <= z_q[i] - ATAN;
-        end else begin
-          x_q[i+1] <= x_q[i] + y_shift;
-          y_q[i+1] <= y_q[i] - x_shift;
-          z_q[i+1] <= z_q[i] + ATAN;
-        end
+        x_q[i+1]   <= counter_clockwise ? x_ccw : x_cw;
+        y_q[i+1]   <= counter_clockwise ? y_ccw : y_cw;
+        z_q[i+1]   <= counter_clockwise ? z_ccw : z_cw;
       end
     end
   end
@@ -168,6 +189,7 @@ module dh_est_cordic
   `DH_ASSERT_KNOWN(InValidKnown, in_valid_i)
   `DH_ASSERT_KNOWN(InOperandKnown, in_valid_i ? {in_vectoring_i, in_x_i, in_y_i, in_angle_i} : '0)
   `DH_ASSERT(LatencyMatches, STAGES == CORDIC_LAT)
+  `DH_ASSERT(VectoringBuilt, in_valid_i && in_vectoring_i |-> VECTORING)
   `DH_COVER(VectoringLeftHalf, in_valid_i && in_vectoring_i && in_x_i < 0)
   `DH_COVER(RotationThirdQuadrant, in_valid_i && !in_vectoring_i && quadrant == 2'd2)
 

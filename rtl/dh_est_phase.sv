@@ -51,18 +51,29 @@ module dh_est_phase
   localparam int unsigned SUM_W = ROT_W + PILOT_IDX_W;
   localparam int unsigned CORDIC_OUT_W = SUM_W + 2;
 
-  // Slope estimate
+  // Angle products are split at bit 12 of the angle, to keep each multiplier short
   localparam int unsigned DK_W = TONE_AW + 1;
   localparam int unsigned TERM_W = ANGLE_W + DK_W;
+  localparam int unsigned HALF_W = 12;
+  localparam int unsigned HALF_PROD_W = HALF_W + 1 + DK_W;
+
+  // Slope estimate: T in a split accumulator, T invQ from six slices, then the rounding shift
   localparam int unsigned T_W = TERM_W + PILOT_IDX_W;
+  localparam int unsigned ACC_LO_W = 20;
+  localparam int unsigned ACC_HI_W = T_W - ACC_LO_W;
   localparam int unsigned CHUNK_W = 13;
-  localparam int unsigned T_HI_W = T_W - 2 * CHUNK_W;
-  localparam int unsigned PART_W = CHUNK_W + INVQ_W;
-  localparam int unsigned HI_W = T_HI_W + INVQ_W + 1;
+  localparam int unsigned T_TOP_W = T_W - 2 * CHUNK_W;
+  localparam int unsigned INVQ_LO_W = 10;
+  localparam int unsigned INVQ_HI_W = INVQ_W - INVQ_LO_W;
+  localparam int unsigned SLICE_W = CHUNK_W + INVQ_LO_W + 2;
+  localparam int unsigned CHUNK_PROD_W = CHUNK_W + INVQ_W + 1;
   localparam int unsigned GAIN_PROD_W = T_W + INVQ_W + 1;
+  localparam int unsigned UPPER_W = GAIN_PROD_W - CHUNK_W;
+  localparam int unsigned LOW_SPLIT = 20;
+  localparam int unsigned LOW_W = LOW_SPLIT + CHUNK_W + 1;
   localparam int unsigned GAIN_PRE_SHIFT = 17;
   localparam int unsigned GAIN_SHIFTED_W = GAIN_PROD_W - GAIN_PRE_SHIFT;
-  localparam int unsigned GAIN_STAGES = 6;
+  localparam int unsigned GAIN_STAGES = 8;
   localparam int unsigned SYMBOL_W = 16;
 
   typedef logic signed [CORR_W-1:0] corr_t;
@@ -71,6 +82,9 @@ module dh_est_phase
   typedef logic signed [ROT_W-1:0] rot_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [DK_W-1:0] dk_t;
+  typedef logic signed [HALF_PROD_W-1:0] half_prod_t;
+  typedef logic signed [SLICE_W-1:0] slice_t;
+  typedef logic signed [CHUNK_PROD_W-1:0] chunk_prod_t;
   typedef logic [ANGLE_W-1:0] angle_t;
 
   // CORDIC operations of the pass
@@ -87,163 +101,189 @@ module dh_est_phase
     dk_t                    dk;
   } cordic_tag_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
+    ST_PREDICT,
     ST_DEROTATE,
     ST_ANGLES,
     ST_SLOPE,
     ST_GAIN,
+    ST_ERRORS,
     ST_UPDATE,
     ST_SEND
   } state_e;
 
   // Per-context packet constants and loop state
-  logic             [         N_CTX-1:0]                  refs_valid_q;
-  logic             [         N_CTX-1:0][PILOT_CNT_W-1:0] n_pilots_q;
-  logic             [         N_CTX-1:0][     KBAR_W-1:0] kbar_q;
-  logic             [         N_CTX-1:0]                  q_zero_q;
-  logic             [         N_CTX-1:0][     INVQ_W-1:0] inv_q_q;
-  logic             [         N_CTX-1:0][    QBITS_W-1:0] q_bits_q;
-  angle_t           [         N_CTX-1:0]                  phase_q;
-  angle_t           [         N_CTX-1:0]                  slope_q;
-  angle_t           [         N_CTX-1:0]                  phase_rate_q;
-  angle_t           [         N_CTX-1:0]                  slope_rate_q;
-  logic             [         N_CTX-1:0][   SYMBOL_W-1:0] last_symbol_q;
-  logic             [         N_CTX-1:0]                  seen_symbol_q;
+  logic [N_CTX-1:0] refs_valid_q;
+  logic [N_CTX-1:0][PILOT_CNT_W-1:0] n_pilots_q;
+  logic [N_CTX-1:0][KBAR_W-1:0] kbar_q;
+  logic [N_CTX-1:0] q_zero_q;
+  logic [N_CTX-1:0][INVQ_W-1:0] inv_q_q;
+  logic [N_CTX-1:0][QBITS_W-1:0] q_bits_q;
+  angle_t [N_CTX-1:0] phase_q;
+  angle_t [N_CTX-1:0] slope_q;
+  angle_t [N_CTX-1:0] phase_rate_q;
+  angle_t [N_CTX-1:0] slope_rate_q;
+  logic [N_CTX-1:0][SYMBOL_W-1:0] last_symbol_q;
+  logic [N_CTX-1:0] seen_symbol_q;
 
-  // Symbol in the front, and in this half
-  logic                                                   front_idle;
-  logic                                                   front_done;
-  logic             [    SLOT_IDX_W-1:0]                  front_slot_q;
-  logic                                                   front_ctx_q;
-  logic             [         TAG_W-1:0]                  front_tag_q;
-  logic             [         TONE_AW:0]                  front_n_data_q;
-  logic                                                   front_no_pilots_q;
-  logic                                                   front_busy_q;
-  state_e                                                 state_q;
-  logic             [    SLOT_IDX_W-1:0]                  sym_slot_q;
-  logic                                                   sym_ctx_q;
-  logic             [         TAG_W-1:0]                  sym_tag_q;
-  logic             [         TONE_AW:0]                  sym_n_data_q;
-  // Snapshot fields of the symbol's context
-  logic                                                   slope_en;
-  logic             [    MAX_PILOTS-1:0]                  pilot_signs;
-  logic             [  GAIN_SHIFT_W-1:0]                  phase_shift;
-  logic             [  GAIN_SHIFT_W-1:0]                  slope_shift;
-  logic             [   PILOT_CNT_W-1:0]                  n_pilots;
-  angle_t                                                 neg_phase_pred_q;
-  angle_t                                                 phase_pred_q;
-  angle_t                                                 slope_pred_q;
-  logic                                                   start;
-  logic                                                   take;
-  logic                                                   pass_marker;
-  logic                                                   finish;
-  logic             [   PILOT_CNT_W-1:0]                  issue_count_q;
-  logic             [   PILOT_CNT_W-1:0]                  derotated_count_q;
-  logic             [   PILOT_CNT_W-1:0]                  theta_count_q;
-  logic             [   PILOT_CNT_W-1:0]                  term_count_q;
+  // Symbol in the front
+  logic front_idle;
+  logic front_done;
+  logic front_busy_q;
+  logic [SLOT_IDX_W-1:0] front_slot_q;
+  logic front_ctx_q;
+  logic [TAG_W-1:0] front_tag_q;
+  logic [TONE_AW:0] front_n_data_q;
+  logic front_no_pilots_q;
+
+  // Symbol in this half, with its context's constants, snapshot fields and loop state
+  state_e state_q;
+  logic [SLOT_IDX_W-1:0] sym_slot_q;
+  logic sym_ctx_q;
+  logic [TAG_W-1:0] sym_tag_q;
+  logic [TONE_AW:0] sym_n_data_q;
+  logic [PILOT_CNT_W-1:0] sym_n_pilots_q;
+  logic [PILOT_CNT_W-1:0] n_pilots;
+  logic [KBAR_W-1:0] sym_kbar_q;
+  logic sym_q_zero_q;
+  logic [INVQ_W-1:0] sym_inv_q_q;
+  logic [QBITS_W-1:0] sym_q_bits_q;
+  logic slope_en_q;
+  logic [MAX_PILOTS-1:0] pilot_signs_q;
+  logic [GAIN_SHIFT_W-1:0] phase_shift_q;
+  logic [GAIN_SHIFT_W-1:0] slope_shift_q;
+  angle_t old_phase_q;
+  angle_t old_slope_q;
+  angle_t old_phase_rate_q;
+  angle_t old_slope_rate_q;
+  angle_t phase_pred_q;
+  angle_t neg_phase_pred_q;
+  angle_t slope_pred_q;
+  logic start;
+  logic take;
+  logic pass_marker;
+  logic finish;
+  logic [PILOT_CNT_W-1:0] issue_count_q;
+  logic [PILOT_CNT_W-1:0] summed_count_q;
+  logic [PILOT_CNT_W-1:0] theta_count_q;
+  logic [PILOT_CNT_W-1:0] term_count_q;
 
   // Front results
-  logic             [       SHIFT_W-1:0]                  norm_shift;
-  logic                                                   polarity_minus;
-  logic             [   PILOT_IDX_W-1:0]                  sign_start;
-  corr_t                                                  corr_re;
-  corr_t                                                  corr_im;
-  dk_t                                                    corr_dk;
+  logic [SHIFT_W-1:0] norm_shift;
+  logic polarity_minus;
+  logic [PILOT_IDX_W-1:0] sign_start;
+  corr_t corr_re;
+  corr_t corr_im;
+  dk_t corr_dk;
 
   // Normalization, signs and the derotation angle
-  logic             [   PILOT_IDX_W-1:0]                  sign_index_q;
-  logic                                                   r1_valid_q;
-  logic             [   PILOT_IDX_W-1:0]                  r1_index_q;
-  norm_t                                                  r1_re_q;
-  norm_t                                                  r1_im_q;
-  logic                                                   r1_minus_q;
-  dk_t                                                    r1_dk_q;
-  logic                                                   r2_valid_q;
-  logic             [   PILOT_IDX_W-1:0]                  r2_index_q;
-  pilot_t                                                 r2_re_q;
-  pilot_t                                                 r2_im_q;
-  dk_t                                                    r2_dk_q;
-  angle_t                                                 r2_beta_q;
-  logic                                                   r3_valid_q;
-  logic             [   PILOT_IDX_W-1:0]                  r3_index_q;
-  pilot_t                                                 r3_re_q;
-  pilot_t                                                 r3_im_q;
-  dk_t                                                    r3_dk_q;
-  angle_t                                                 r3_angle_q;
+  logic [PILOT_IDX_W-1:0] sign_index_q;
+  logic r1_valid_q;
+  logic [PILOT_IDX_W-1:0] r1_index_q;
+  norm_t r1_re_q;
+  norm_t r1_im_q;
+  logic r1_minus_q;
+  dk_t r1_dk_q;
+  logic r2_valid_q;
+  logic [PILOT_IDX_W-1:0] r2_index_q;
+  pilot_t r2_re_q;
+  pilot_t r2_im_q;
+  dk_t r2_dk_q;
+  half_prod_t r2_beta_lo_q;
+  logic [HALF_W-1:0] r2_beta_hi_q;
+  logic r3_valid_q;
+  logic [PILOT_IDX_W-1:0] r3_index_q;
+  pilot_t r3_re_q;
+  pilot_t r3_im_q;
+  dk_t r3_dk_q;
+  angle_t r3_angle_q;
 
   // CORDIC
-  logic                                                   cordic_valid;
-  logic                                                   cordic_vectoring;
-  sum_t                                                   cordic_x;
-  sum_t                                                   cordic_y;
-  angle_t                                                 cordic_angle;
-  cordic_tag_t                                            cordic_tag;
-  logic                                                   cordic_out_valid;
-  logic signed      [  CORDIC_OUT_W-1:0]                  cordic_out_x;
-  logic signed      [  CORDIC_OUT_W-1:0]                  cordic_out_y;
-  angle_t                                                 cordic_out_angle;
-  cordic_tag_t                                            cordic_out_tag;
-  logic                                                   derotated;
-  rot_t                                                   pilot_re;
-  rot_t                                                   pilot_im;
-  sum_t                                                   sum_re_q;
-  sum_t                                                   sum_im_q;
-  logic                                                   sum_issue;
-  logic                                                   sum_issued_q;
-  logic                                                   sum_zero_q;
-  angle_t                                                 common_q;
-  logic                                                   common_valid_q;
-  angle_t           [    MAX_PILOTS-1:0]                  pilot_angle_q;
-  logic             [    MAX_PILOTS-1:0]                  pilot_zero_q;
-  dk_t              [    MAX_PILOTS-1:0]                  pilot_dk_q;
+  logic cordic_valid;
+  logic cordic_vectoring;
+  sum_t cordic_x;
+  sum_t cordic_y;
+  angle_t cordic_angle;
+  cordic_tag_t cordic_tag;
+  logic cordic_out_valid;
+  logic signed [CORDIC_OUT_W-1:0] cordic_out_x;
+  logic signed [CORDIC_OUT_W-1:0] cordic_out_y;
+  angle_t cordic_out_angle;
+  cordic_tag_t cordic_out_tag;
+  logic derotated;
+  rot_t pilot_re;
+  rot_t pilot_im;
+  logic pilot_valid_q;
+  rot_t pilot_re_q;
+  rot_t pilot_im_q;
+  sum_t sum_re_q;
+  sum_t sum_im_q;
+  logic sum_issue;
+  logic sum_issued_q;
+  logic sum_zero_q;
+  angle_t common_q;
+  logic common_valid_q;
+  angle_t [MAX_PILOTS-1:0] pilot_angle_q;
+  logic [MAX_PILOTS-1:0] pilot_zero_q;
+  dk_t [MAX_PILOTS-1:0] pilot_dk_q;
 
   // Slope estimate
-  logic                                                   t1_valid_q;
-  logic signed      [       ANGLE_W-1:0]                  t1_theta_q;
-  dk_t                                                    t1_dk_q;
-  logic                                                   t2_valid_q;
-  logic signed      [        TERM_W-1:0]                  t2_term_q;
-  logic signed      [           T_W-1:0]                  t_sum_q;
-  logic             [   GAIN_STAGES-1:0]                  gain_pipe_q;
-  logic             [        PART_W-1:0]                  g1_lo_q;
-  logic             [        PART_W-1:0]                  g1_mid_q;
-  logic signed      [          HI_W-1:0]                  g1_hi_q;
-  logic             [        PART_W-1:0]                  g2_lo_q;
-  logic signed      [   GAIN_PROD_W-1:0]                  g2_upper_q;
-  logic signed      [   GAIN_PROD_W-1:0]                  g3_prod_q;
-  logic signed      [GAIN_SHIFTED_W-1:0]                  g3_shifted_q;
-  logic signed      [GAIN_SHIFTED_W-1:0]                  g4_rounded_q;
-  logic signed      [GAIN_SHIFTED_W-1:0]                  g4_rounded;
-  angle_t                                                 slope_error_q;
+  logic t0_valid_q;
+  angle_t t0_angle_q;
+  logic t0_zero_q;
+  dk_t t0_dk_q;
+  logic t1_valid_q;
+  logic signed [ANGLE_W-1:0] t1_theta_q;
+  dk_t t1_dk_q;
+  logic t2_valid_q;
+  half_prod_t t2_lo_q;
+  logic signed [TERM_W-HALF_W-1:0] t2_hi_q;
+  logic t3_valid_q;
+  logic signed [TERM_W-1:0] t3_term_q;
+  logic [ACC_LO_W-1:0] acc_lo_q;
+  logic signed [ACC_HI_W-1:0] acc_hi_q;
+  logic acc_carry_q;
+  logic [ACC_LO_W:0] acc_lo_sum;
+  logic slope_done;
+  logic signed [T_W-1:0] t_sum;
+  logic [GAIN_STAGES-1:0] gain_pipe_q;
+  slice_t [2:0][1:0] g1_slice_q;
+  chunk_prod_t [2:0] g2_chunk_q;
+  logic signed [UPPER_W-1:0] g3_upper_q;
+  chunk_prod_t g3_lo_q;
+  logic [LOW_W-1:0] g4_low_q;
+  logic signed [UPPER_W-LOW_SPLIT-1:0] g4_high_q;
+  logic signed [GAIN_PROD_W-1:0] g5_prod_q;
+  logic signed [GAIN_SHIFTED_W-1:0] g6_shifted_q;
+  logic signed [GAIN_SHIFTED_W-1:0] g7_rounded_q;
+  angle_t slope_error_q;
 
   // Loop update
-  logic                                                   no_pilot;
-  angle_t                                                 common_error;
-  angle_t                                                 slope_error;
-  angle_t                                                 phase_new;
-  angle_t                                                 slope_new;
-  angle_t                                                 phase_rate_new;
-  angle_t                                                 slope_rate_new;
-  dh_est_phase_ev_t                                       ev_q;
+  logic no_pilot;
+  angle_t common_error_q;
+  angle_t slope_error_used_q;
+  angle_t common_step_q;
+  angle_t slope_step_q;
+  angle_t phase_new;
+  angle_t slope_new;
+  angle_t phase_rate_new;
+  angle_t slope_rate_new;
+  dh_est_phase_ev_t ev_q;
 
   // Output register
-  logic                                                   rot_valid_q;
-  dh_est_rot_desc_t                                       rot_desc_q;
-  logic                                                   rot_free;
+  logic rot_valid_q;
+  dh_est_rot_desc_t rot_desc_q;
+  logic rot_free;
 
-  assign slope_en = ctx_cfg_i[sym_ctx_q].slope_en;
-  assign pilot_signs = ctx_cfg_i[sym_ctx_q].pilot_signs;
-  assign phase_shift = ctx_cfg_i[sym_ctx_q].phase_shift;
-  assign slope_shift = ctx_cfg_i[sym_ctx_q].slope_shift;
-  assign n_pilots = n_pilots_q[sym_ctx_q];
+  assign n_pilots = sym_n_pilots_q;
   // The output register is taken only when empty, so no ready path runs through the pass
   assign rot_free = !rot_valid_q;
 
-  // Queue side. A symbol enters the front once this half no longer reads the front's correlations, and an
-  // end marker passes only when both halves are empty, to stay behind the packet's last symbol.
+  // Queue side. A symbol enters the front once this half no longer reads the front's results, and an end
+  // marker passes only when both halves are empty, to stay behind the packet's last symbol.
   assign start = data_valid_i && !data_desc_i.last && refs_valid_q[data_desc_i.ctx] && front_idle &&
-      !front_busy_q && (state_q != ST_DEROTATE);
+      !front_busy_q && (state_q != ST_PREDICT) && (state_q != ST_DEROTATE);
   assign pass_marker = data_valid_i && data_desc_i.last && front_idle && !front_busy_q &&
       (state_q == ST_IDLE) && rot_free;
   assign data_ready_o = start || pass_marker;
@@ -353,9 +393,10 @@ module dh_est_phase
       unique case (state_q)
         ST_IDLE: begin
           if (take) begin
-            state_q <= front_no_pilots_q ? ST_UPDATE : ST_DEROTATE;
+            state_q <= ST_PREDICT;
           end
         end
+        ST_PREDICT: state_q <= (n_pilots == '0) ? ST_ERRORS : ST_DEROTATE;
         ST_DEROTATE: begin
           if (issue_count_q == n_pilots - 1'b1) begin
             state_q <= ST_ANGLES;
@@ -363,41 +404,57 @@ module dh_est_phase
         end
         ST_ANGLES: begin
           if (common_valid_q) begin
-            state_q <= sum_zero_q ? ST_UPDATE : ST_SLOPE;
+            state_q <= sum_zero_q ? ST_ERRORS : ST_SLOPE;
           end
         end
         ST_SLOPE: begin
-          if (term_count_q == n_pilots) begin
+          if (slope_done) begin
             state_q <= ST_GAIN;
           end
         end
         ST_GAIN: begin
           if (gain_pipe_q[GAIN_STAGES-1]) begin
-            state_q <= ST_UPDATE;
+            state_q <= ST_ERRORS;
           end
         end
+        ST_ERRORS: state_q <= ST_UPDATE;
         ST_UPDATE: state_q <= ST_SEND;
         ST_SEND: begin
           if (rot_free) begin
             state_q <= ST_IDLE;
           end
         end
-        default:   state_q <= ST_IDLE;
+        default: state_q <= ST_IDLE;
       endcase
     end
   end
 
-  // Descriptor and prediction, taken with the symbol from the front
+  // The symbol's descriptor, constants and loop state come with it from the front, and the prediction is
+  // formed in the next cycle
   always_ff @(posedge clk_i) begin
     if (take) begin
-      sym_slot_q <= front_slot_q;
-      sym_ctx_q <= front_ctx_q;
-      sym_tag_q <= front_tag_q;
-      sym_n_data_q <= front_n_data_q;
-      phase_pred_q <= phase_q[front_ctx_q] + phase_rate_q[front_ctx_q];
-      neg_phase_pred_q <= '0 - (phase_q[front_ctx_q] + phase_rate_q[front_ctx_q]);
-      slope_pred_q     <= ctx_cfg_i[front_ctx_q].slope_en ?
-          slope_q[front_ctx_q] + slope_rate_q[front_ctx_q] : '0;
+      sym_slot_q       <= front_slot_q;
+      sym_ctx_q        <= front_ctx_q;
+      sym_tag_q        <= front_tag_q;
+      sym_n_data_q     <= front_n_data_q;
+      sym_n_pilots_q   <= n_pilots_q[front_ctx_q];
+      sym_kbar_q       <= kbar_q[front_ctx_q];
+      sym_q_zero_q     <= q_zero_q[front_ctx_q];
+      sym_inv_q_q      <= inv_q_q[front_ctx_q];
+      sym_q_bits_q     <= q_bits_q[front_ctx_q];
+      slope_en_q       <= ctx_cfg_i[front_ctx_q].slope_en;
+      pilot_signs_q    <= ctx_cfg_i[front_ctx_q].pilot_signs;
+      phase_shift_q    <= ctx_cfg_i[front_ctx_q].phase_shift;
+      slope_shift_q    <= ctx_cfg_i[front_ctx_q].slope_shift;
+      old_phase_q      <= phase_q[front_ctx_q];
+      old_slope_q      <= slope_q[front_ctx_q];
+      old_phase_rate_q <= phase_rate_q[front_ctx_q];
+      old_slope_rate_q <= slope_rate_q[front_ctx_q];
+    end
+    if (state_q == ST_PREDICT) begin
+      phase_pred_q     <= old_phase_q + old_phase_rate_q;
+      neg_phase_pred_q <= '0 - old_phase_q - old_phase_rate_q;
+      slope_pred_q     <= slope_en_q ? old_slope_q + old_slope_rate_q : '0;
     end
   end
 
@@ -428,22 +485,23 @@ module dh_est_phase
       r1_index_q <= PILOT_IDX_W'(issue_count_q);
       r1_re_q    <= NORM_W'(corr_re >>> norm_shift);
       r1_im_q    <= NORM_W'(corr_im >>> norm_shift);
-      r1_minus_q <= polarity_minus ^ pilot_signs[sign_index_q];
+      r1_minus_q <= polarity_minus ^ pilot_signs_q[sign_index_q];
       r1_dk_q    <= corr_dk;
     end
     if (r1_valid_q) begin
-      r2_index_q <= r1_index_q;
-      r2_re_q    <= r1_minus_q ? -PILOT_W'(r1_re_q) : PILOT_W'(r1_re_q);
-      r2_im_q    <= r1_minus_q ? -PILOT_W'(r1_im_q) : PILOT_W'(r1_im_q);
-      r2_dk_q    <= r1_dk_q;
-      r2_beta_q  <= ANGLE_W'(TERM_W'($signed(slope_pred_q)) * TERM_W'(r1_dk_q));
+      r2_index_q   <= r1_index_q;
+      r2_re_q      <= r1_minus_q ? -PILOT_W'(r1_re_q) : PILOT_W'(r1_re_q);
+      r2_im_q      <= r1_minus_q ? -PILOT_W'(r1_im_q) : PILOT_W'(r1_im_q);
+      r2_dk_q      <= r1_dk_q;
+      r2_beta_lo_q <= $signed({1'b0, slope_pred_q[HALF_W-1:0]}) * r1_dk_q;
+      r2_beta_hi_q <= HALF_W'($signed({1'b0, slope_pred_q[ANGLE_W-1:HALF_W]}) * r1_dk_q);
     end
     if (r2_valid_q) begin
       r3_index_q <= r2_index_q;
       r3_re_q    <= r2_re_q;
       r3_im_q    <= r2_im_q;
       r3_dk_q    <= r2_dk_q;
-      r3_angle_q <= neg_phase_pred_q - r2_beta_q;
+      r3_angle_q <= neg_phase_pred_q - ANGLE_W'(r2_beta_lo_q) - {r2_beta_hi_q, HALF_W'(0)};
     end
   end
 
@@ -451,7 +509,7 @@ module dh_est_phase
   assign derotated = cordic_out_valid && (cordic_out_tag.op == OP_DEROTATE);
   assign pilot_re  = ROT_W'(cordic_out_x);
   assign pilot_im  = ROT_W'(cordic_out_y);
-  assign sum_issue = (state_q == ST_ANGLES) && !sum_issued_q && (derotated_count_q == n_pilots);
+  assign sum_issue = (state_q == ST_ANGLES) && !sum_issued_q && (summed_count_q == n_pilots);
 
   always_comb begin
     cordic_valid     = 1'b0;
@@ -504,17 +562,19 @@ module dh_est_phase
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      derotated_count_q <= '0;
-      sum_issued_q      <= 1'b0;
-      common_valid_q    <= 1'b0;
+      pilot_valid_q  <= 1'b0;
+      summed_count_q <= '0;
+      sum_issued_q   <= 1'b0;
+      common_valid_q <= 1'b0;
     end else begin
+      pilot_valid_q <= derotated;
       if (take) begin
-        derotated_count_q <= '0;
-        sum_issued_q      <= 1'b0;
-        common_valid_q    <= 1'b0;
+        summed_count_q <= '0;
+        sum_issued_q   <= 1'b0;
+        common_valid_q <= 1'b0;
       end else begin
-        if (derotated) begin
-          derotated_count_q <= derotated_count_q + 1'b1;
+        if (pilot_valid_q) begin
+          summed_count_q <= summed_count_q + 1'b1;
         end
         if (sum_issue) begin
           sum_issued_q <= 1'b1;
@@ -527,12 +587,16 @@ module dh_est_phase
   end
 
   always_ff @(posedge clk_i) begin
+    if (derotated) begin
+      pilot_re_q <= pilot_re;
+      pilot_im_q <= pilot_im;
+    end
     if (take) begin
       sum_re_q <= '0;
       sum_im_q <= '0;
-    end else if (derotated) begin
-      sum_re_q <= sum_re_q + SUM_W'(pilot_re);
-      sum_im_q <= sum_im_q + SUM_W'(pilot_im);
+    end else if (pilot_valid_q) begin
+      sum_re_q <= sum_re_q + SUM_W'(pilot_re_q);
+      sum_im_q <= sum_im_q + SUM_W'(pilot_im_q);
     end
     if (sum_issue) begin
       sum_zero_q <= (sum_re_q == '0) && (sum_im_q == '0);
@@ -547,16 +611,25 @@ module dh_est_phase
     end
   end
 
-  // T = sum of (k_m - kbar) theta_m, theta_m = swrap(vec(a_m) - e0)
+  // T = sum of (k_m - kbar) theta_m, theta_m = swrap(vec(a_m) - e0). The sum is kept as two halves
+  // with the low half's carry added one cycle late, and settles one cycle after the last term.
+  assign acc_lo_sum = {1'b0, acc_lo_q} + {1'b0, t3_term_q[ACC_LO_W-1:0]};
+  assign slope_done = (state_q == ST_SLOPE) && (term_count_q == n_pilots) && !acc_carry_q;
+  assign t_sum = {acc_hi_q, acc_lo_q};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       theta_count_q <= '0;
       term_count_q  <= '0;
+      t0_valid_q    <= 1'b0;
       t1_valid_q    <= 1'b0;
       t2_valid_q    <= 1'b0;
+      t3_valid_q    <= 1'b0;
     end else begin
-      t1_valid_q <= (state_q == ST_SLOPE) && (theta_count_q != n_pilots);
+      t0_valid_q <= (state_q == ST_SLOPE) && (theta_count_q != n_pilots);
+      t1_valid_q <= t0_valid_q;
       t2_valid_q <= t1_valid_q;
+      t3_valid_q <= t2_valid_q;
       if (take) begin
         theta_count_q <= '0;
         term_count_q  <= '0;
@@ -564,7 +637,7 @@ module dh_est_phase
         if (state_q == ST_SLOPE && theta_count_q != n_pilots) begin
           theta_count_q <= theta_count_q + 1'b1;
         end
-        if (t2_valid_q) begin
+        if (t3_valid_q) begin
           term_count_q <= term_count_q + 1'b1;
         end
       end
@@ -573,78 +646,109 @@ module dh_est_phase
 
   always_ff @(posedge clk_i) begin
     if (state_q == ST_SLOPE && theta_count_q != n_pilots) begin
-      t1_theta_q <= pilot_zero_q[PILOT_IDX_W'(theta_count_q)] ? '0 :
-          pilot_angle_q[PILOT_IDX_W'(theta_count_q)] - common_q;
-      t1_dk_q <= pilot_dk_q[PILOT_IDX_W'(theta_count_q)];
+      t0_angle_q <= pilot_angle_q[PILOT_IDX_W'(theta_count_q)];
+      t0_zero_q  <= pilot_zero_q[PILOT_IDX_W'(theta_count_q)];
+      t0_dk_q    <= pilot_dk_q[PILOT_IDX_W'(theta_count_q)];
+    end
+    if (t0_valid_q) begin
+      t1_theta_q <= t0_zero_q ? '0 : t0_angle_q - common_q;
+      t1_dk_q    <= t0_dk_q;
     end
     if (t1_valid_q) begin
-      t2_term_q <= TERM_W'(t1_dk_q) * TERM_W'(t1_theta_q);
+      t2_lo_q <= $signed({1'b0, t1_theta_q[HALF_W-1:0]}) * t1_dk_q;
+      t2_hi_q <= $signed(t1_theta_q[ANGLE_W-1:HALF_W]) * t1_dk_q;
+    end
+    if (t2_valid_q) begin
+      t3_term_q <= (TERM_W'(t2_hi_q) <<< HALF_W) + TERM_W'(t2_lo_q);
     end
     if (take) begin
-      t_sum_q <= '0;
-    end else if (t2_valid_q) begin
-      t_sum_q <= t_sum_q + T_W'(t2_term_q);
+      acc_lo_q    <= '0;
+      acc_hi_q    <= '0;
+      acc_carry_q <= 1'b0;
+    end else if (t3_valid_q) begin
+      acc_lo_q    <= acc_lo_sum[ACC_LO_W-1:0];
+      acc_carry_q <= acc_lo_sum[ACC_LO_W];
+      acc_hi_q    <= acc_hi_q + ACC_HI_W'(t3_term_q >>> ACC_LO_W) + ACC_HI_W'({1'b0, acc_carry_q});
+    end else if (acc_carry_q) begin
+      acc_hi_q    <= acc_hi_q + 1'b1;
+      acc_carry_q <= 1'b0;
     end
   end
 
-  // e1 = sat(rnd(T invQ, b + 17), 24): the product in three 13-bit slices of T, summed over two stages,
-  // then rnd(x, s) as (asr(x, s - 1) + 1) >> 1 so that the rounding add is on the narrow shifted value
+  // e1 = sat(rnd(T invQ, b + 17), 24): six slices of the product, summed over three stages, then
+  // rnd(x, s) as (asr(x, s - 1) + 1) >> 1 so that the rounding add is an increment of the shifted value
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gain_pipe_q <= '0;
     end else begin
-      gain_pipe_q <= {
-        gain_pipe_q[GAIN_STAGES-2:0], (state_q == ST_SLOPE) && (term_count_q == n_pilots)
-      };
+      gain_pipe_q <= {gain_pipe_q[GAIN_STAGES-2:0], slope_done};
     end
   end
 
-  assign g4_rounded = (g3_shifted_q + GAIN_SHIFTED_W'(1)) >>> 1;
-
   always_ff @(posedge clk_i) begin
-    if (state_q == ST_SLOPE) begin
-      g1_lo_q <= PART_W'(t_sum_q[CHUNK_W-1:0]) * PART_W'(inv_q_q[sym_ctx_q]);
-      g1_mid_q <= PART_W'(t_sum_q[2*CHUNK_W-1:CHUNK_W]) * PART_W'(inv_q_q[sym_ctx_q]);
-      g1_hi_q <= HI_W'($signed(
-          t_sum_q[T_W-1:2*CHUNK_W]
-      )) * HI_W'($signed(
-          {1'b0, inv_q_q[sym_ctx_q]}
-      ));
+    if (slope_done) begin
+      for (int c = 0; c < 3; c++) begin
+        logic signed [CHUNK_W:0] chunk;
+        if (c == 2) begin
+          chunk = (CHUNK_W + 1)'($signed(t_sum[T_W-1:2*CHUNK_W]));
+        end else begin
+          chunk = $signed({1'b0, t_sum[c*CHUNK_W+:CHUNK_W]});
+        end
+        g1_slice_q[c][0] <= chunk * $signed({1'b0, sym_inv_q_q[INVQ_LO_W-1:0]});
+        g1_slice_q[c][1] <= chunk * $signed({1'b0, sym_inv_q_q[INVQ_W-1:INVQ_LO_W]});
+      end
     end
     if (gain_pipe_q[0]) begin
-      g2_lo_q    <= g1_lo_q;
-      g2_upper_q <= (GAIN_PROD_W'(g1_hi_q) <<< CHUNK_W) + GAIN_PROD_W'({1'b0, g1_mid_q});
+      for (int c = 0; c < 3; c++) begin
+        g2_chunk_q[c] <= (CHUNK_PROD_W'(g1_slice_q[c][1]) <<< INVQ_LO_W) + CHUNK_PROD_W'(g1_slice_q[c][0]);
+      end
     end
     if (gain_pipe_q[1]) begin
-      g3_prod_q <= (g2_upper_q <<< CHUNK_W) + GAIN_PROD_W'({1'b0, g2_lo_q});
+      g3_upper_q <= (UPPER_W'(g2_chunk_q[2]) <<< CHUNK_W) + UPPER_W'(g2_chunk_q[1]);
+      g3_lo_q    <= g2_chunk_q[0];
     end
     if (gain_pipe_q[2]) begin
-      g3_shifted_q <= GAIN_SHIFTED_W'(g3_prod_q >>> GAIN_PRE_SHIFT) >>> (q_bits_q[sym_ctx_q] - 1'b1);
+      g4_low_q  <= {1'b0, g3_upper_q[LOW_SPLIT-1:0], CHUNK_W'(0)} + LOW_W'(g3_lo_q);
+      g4_high_q <= g3_upper_q[UPPER_W-1:LOW_SPLIT];
     end
     if (gain_pipe_q[3]) begin
-      g4_rounded_q <= g4_rounded;
+      g5_prod_q <= {g4_high_q + (UPPER_W - LOW_SPLIT)'(g4_low_q[LOW_W-1]), g4_low_q[LOW_W-2:0]};
     end
     if (gain_pipe_q[4]) begin
-      if (g4_rounded_q > GAIN_SHIFTED_W'((1 << (ANGLE_W - 1)) - 1)) begin
+      g6_shifted_q <= GAIN_SHIFTED_W'(g5_prod_q >>> GAIN_PRE_SHIFT) >>> (sym_q_bits_q - 1'b1);
+    end
+    if (gain_pipe_q[5]) begin
+      g7_rounded_q <= (g6_shifted_q + GAIN_SHIFTED_W'(1)) >>> 1;
+    end
+    if (gain_pipe_q[6]) begin
+      if (g7_rounded_q > GAIN_SHIFTED_W'((1 << (ANGLE_W - 1)) - 1)) begin
         slope_error_q <= ANGLE_W'((1 << (ANGLE_W - 1)) - 1);
-      end else if (g4_rounded_q < -GAIN_SHIFTED_W'(1 << (ANGLE_W - 1))) begin
+      end else if (g7_rounded_q < -GAIN_SHIFTED_W'(1 << (ANGLE_W - 1))) begin
         slope_error_q <= ANGLE_W'(1 << (ANGLE_W - 1));
       end else begin
-        slope_error_q <= ANGLE_W'(g4_rounded_q);
+        slope_error_q <= ANGLE_W'(g7_rounded_q);
       end
     end
   end
 
-  // Loop update: correction, then the rates
+  // Loop update: the errors and the rate steps, then the correction and the rates
   assign no_pilot = (n_pilots == '0) || sum_zero_q;
-  assign common_error = no_pilot ? '0 : common_q;
-  assign slope_error = (no_pilot || !slope_en || q_zero_q[sym_ctx_q]) ? '0 : slope_error_q;
-  assign phase_new = phase_pred_q + common_error;
-  assign slope_new = slope_en ? slope_pred_q + slope_error : '0;
-  assign phase_rate_new = phase_rate_q[sym_ctx_q] + angle_t'($signed(common_error) >>> phase_shift);
-  assign slope_rate_new = slope_en ? slope_rate_q[sym_ctx_q] + angle_t'($signed(
-      slope_error
-  ) >>> slope_shift) : '0;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_ERRORS) begin
+      common_error_q <= no_pilot ? '0 : common_q;
+      slope_error_used_q <= (no_pilot || !slope_en_q || sym_q_zero_q) ? '0 : slope_error_q;
+      common_step_q <= no_pilot ? '0 : angle_t'($signed(common_q) >>> phase_shift_q);
+      slope_step_q <= (no_pilot || !slope_en_q || sym_q_zero_q) ? '0 : angle_t'($signed(
+          slope_error_q
+      ) >>> slope_shift_q);
+    end
+  end
+
+  assign phase_new = phase_pred_q + common_error_q;
+  assign slope_new = slope_en_q ? slope_pred_q + slope_error_used_q : '0;
+  assign phase_rate_new = old_phase_rate_q + common_step_q;
+  assign slope_rate_new = slope_en_q ? old_slope_rate_q + slope_step_q : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -688,7 +792,7 @@ module dh_est_phase
       rot_desc_q.n_data <= sym_n_data_q;
       rot_desc_q.phase  <= phase_q[sym_ctx_q];
       rot_desc_q.slope  <= slope_q[sym_ctx_q];
-      rot_desc_q.kbar   <= kbar_q[sym_ctx_q];
+      rot_desc_q.kbar   <= sym_kbar_q;
     end
   end
 
