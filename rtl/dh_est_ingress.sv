@@ -1,10 +1,9 @@
 // Ingress: symbol and packet rules, slot and context allocation, slot writes, noise sums and the queues.
-// An accepted beat is registered with its tone check and the tone map entry prefetched for it, and the
-// packet rules run on that register a cycle later: a symbol is classified at its first beat, every beat is
-// checked for tone order and TLAST, and the symbol is settled at its TLAST beat. TREADY and the context
-// take are decided at the port from flops and the beat's flags, looking ahead through the beat in the
-// register, so the rules never sit between the FFT pins and a flop. The |Y|^2 of noise tones in training symbols runs through a pipelined sum of squares, and
-// a packet's training group is queued once the last of its terms is in the accumulator.
+// An accepted beat is registered with its tone check and tone map entry, and the packet rules run on that
+// register a cycle later: a symbol is classified at its first beat and settled at its TLAST beat. TREADY and
+// the context take are decided at the port from flops and the beat's flags, looking through the registered
+// beat, so no rule sits between the FFT pins and a flop. The noise power of training symbols is summed in
+// carry-save form, and a packet's training group is queued once its sum is resolved.
 `include "dh_assert.svh"
 
 module dh_est_ingress
