@@ -62,9 +62,7 @@ module dh_est_phase
   localparam int unsigned ACC_LO_W = 20;
   localparam int unsigned ACC_HI_W = T_W - ACC_LO_W;
   localparam int unsigned CHUNK_W = 13;
-  localparam int unsigned T_TOP_W = T_W - 2 * CHUNK_W;
   localparam int unsigned INVQ_LO_W = 10;
-  localparam int unsigned INVQ_HI_W = INVQ_W - INVQ_LO_W;
   localparam int unsigned SLICE_W = CHUNK_W + INVQ_LO_W + 2;
   localparam int unsigned CHUNK_PROD_W = CHUNK_W + INVQ_W + 1;
   localparam int unsigned GAIN_PROD_W = T_W + INVQ_W + 1;
