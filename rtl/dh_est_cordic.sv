@@ -189,7 +189,9 @@ module dh_est_cordic
   `DH_ASSERT_KNOWN(InValidKnown, in_valid_i)
   `DH_ASSERT_KNOWN(InOperandKnown, in_valid_i ? {in_vectoring_i, in_x_i, in_y_i, in_angle_i} : '0)
   `DH_ASSERT(LatencyMatches, STAGES == CORDIC_LAT)
-  `DH_ASSERT(VectoringBuilt, in_valid_i && in_vectoring_i |-> VECTORING)
+  if (!VECTORING) begin : g_rotation_check
+    `DH_ASSERT(RotationOnly, in_valid_i |-> !in_vectoring_i)
+  end
   `DH_COVER(VectoringLeftHalf, in_valid_i && in_vectoring_i && in_x_i < 0)
   `DH_COVER(RotationThirdQuadrant, in_valid_i && !in_vectoring_i && quadrant == 2'd2)
 
