@@ -314,6 +314,7 @@ module dh_est_channel
           tone: centre.tone,
           col: col_q,
           last_col: last_column,
+          negate: stream_signs_q[ANT_W'(col_q)],
           tlast: centre_data && centre_last_data_q && last_column,
           zero: centre.zero,
           pilot_index: centre_pilot_q
@@ -358,13 +359,13 @@ module dh_est_channel
       .rst_ni        (rst_ni),
       .start_i       (pass_start),
       .ctx_i         (ctx_q),
-      .stream_signs_i(stream_signs_q),
       .record_i      (shift && head_pilot),
       .record_tone_i (look_head.centre.tone),
       .next_index_o  (pilot_next),
       .column_valid_i(done_valid && done_column.pilot),
       .column_i      (done_column.col),
       .last_column_i (done_column.last_col),
+      .negate_i      (done_column.negate),
       .column_index_i(done_column.pilot_index),
       .column_tone_i (done_column.tone),
       .h_i           (h),
@@ -380,6 +381,7 @@ module dh_est_channel
   logic  [OUT_COUNT_W-1:0] out_count;
   logic                    offered_q;
   logic                    tlast_hold;
+  logic                    tlast_hold_q;
 
   assign beat_in = '{
           last: done_column.tlast,
@@ -402,8 +404,17 @@ module dh_est_channel
       .count_o(out_count)
   );
 
-  // The set's TLAST waits while the other context holds an older packet
+  // The set's TLAST waits while the other context holds an older packet. The hold is registered: it can
+  // only end late by a cycle, because a context taken meanwhile is younger than ours.
   assign tlast_hold = ctx_busy_i[!ctx_q] && (ctx_oldest_i != ctx_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tlast_hold_q <= 1'b1;
+    end else begin
+      tlast_hold_q <= tlast_hold;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -413,7 +424,7 @@ module dh_est_channel
     end
   end
 
-  assign m_chan_tvalid_o = out_valid && (!head.last || !tlast_hold || offered_q);
+  assign m_chan_tvalid_o = out_valid && (!head.last || !tlast_hold_q || offered_q);
   assign m_chan_tdata_o = head.samples;
   assign m_chan_tuser_o = dh_est_chan_user_t'{
           nvar: noise_q,
@@ -470,7 +481,7 @@ module dh_est_channel
   `DH_ASSERT(PassEndsEmpty,
              (state_q == PASS_IDLE) |-> (!out_valid && !look_valid && !columns_in_flight))
   `DH_ASSERT(TlastIsLastData, (done_valid && done_column.tlast) |-> (data_seen_q == n_data_q))
-  `DH_COVER(TlastHeld, out_valid && head.last && tlast_hold && !offered_q)
+  `DH_COVER(TlastHeld, out_valid && head.last && tlast_hold_q && !offered_q)
   `DH_COVER(ToneWithoutTraining, done_valid && done_column.data && done_column.zero)
   `DH_COVER(ToneSaturated, done_valid && done_column.last_col && tone_saturated)
 

@@ -18,9 +18,14 @@ module dh_est_channel_fifo #(
 
   logic [WIDTH-1:0] entry_q[DEPTH];
   logic [COUNT_W-1:0] count_q;
-  logic [COUNT_W-1:0] write_pos;
+  logic [DEPTH-1:0] at_count;
+  logic [DEPTH-1:0] below_count;
 
-  assign write_pos = pop_i ? count_q - 1'b1 : count_q;
+  // The write lands at the count, or one lower with a pop; both places decode from the register alone
+  for (genvar i = 0; i < DEPTH; i++) begin : g_place
+    assign at_count[i]    = (count_q == COUNT_W'(i));
+    assign below_count[i] = (count_q == COUNT_W'(i + 1));
+  end
 
   // Occupancy
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -34,7 +39,7 @@ module dh_est_channel_fifo #(
   // Entries move one place towards the head on a pop
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      if (push_i && (write_pos == COUNT_W'(i))) begin
+      if (push_i && (pop_i ? below_count[i] : at_count[i])) begin
         entry_q[i] <= data_i;
       end else if (pop_i && (i + 1 < DEPTH)) begin
         entry_q[i] <= entry_q[(i+1)%DEPTH];

@@ -1,7 +1,7 @@
 // Noise variance of a set: the register value, or the rounded mean noise power by one division.
-// We take q = floor(floor((A + h) / 2^s) / C) with h = C N_ANT 2^9 and s = 10 + log2 N_ANT. A quotient of
-// 2^16 or more saturates, which a compare finds before the divider starts, so the divider only ever forms
-// 16 quotient bits and its operands always fit.
+// We take q = floor(floor((A + h) / 2^s) / C) with h = C N_ANT 2^9 and s = 10 + log2 N_ANT, one step a
+// cycle from registered sums. A quotient of 2^16 or more saturates, which a compare finds before the
+// divider starts, so the divider only ever forms 16 quotient bits and its operands always fit.
 `include "dh_assert.svh"
 
 module dh_est_channel_noise
@@ -26,14 +26,18 @@ module dh_est_channel_noise
   localparam int unsigned WAIT_W = $clog2(DIVIDE_CYCLES + 1);
   localparam int unsigned LOW_SHIFT = 9 + ANT_W;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     NOISE_IDLE,
+    NOISE_ROUND,
     NOISE_COMPARE,
+    NOISE_DECIDE,
     NOISE_DIVIDE
   } noise_state_e;
 
   noise_state_e                  state_q;
+  logic         [    NSUM_W-1:0] sum_q;
   logic         [    NSUM_W-1:0] dividend_q;
+  logic                          too_large_q;
   logic         [    NCNT_W-1:0] count_q;
   logic         [    NCNT_W+1:0] count3_q;
   logic         [    WAIT_W-1:0] wait_q;
@@ -51,10 +55,10 @@ module dh_est_channel_noise
   /* verilator lint_on UNUSEDSIGNAL */
 
   // floor((A + h) / 2^s) as floor((floor(A / 2^(s-1)) + C) / 2)
-  assign rounded = (NSUM_W'(noise_sum_i >> LOW_SHIFT) + NSUM_W'(noise_count_i)) >> 1;
+  assign rounded = (NSUM_W'(sum_q >> LOW_SHIFT) + NSUM_W'(count_q)) >> 1;
   assign limit = NSUM_W'(count_q) << QUOTIENT_W;
   assign too_large = (dividend_q >= limit);
-  assign divide_start = (state_q == NOISE_COMPARE) && !too_large;
+  assign divide_start = (state_q == NOISE_DECIDE) && !too_large_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -73,12 +77,18 @@ module dh_est_channel_noise
               value_q <= register_i;
               done_q  <= 1'b1;
             end else begin
-              state_q <= NOISE_COMPARE;
+              state_q <= NOISE_ROUND;
             end
           end
         end
+        NOISE_ROUND: begin
+          state_q <= NOISE_COMPARE;
+        end
         NOISE_COMPARE: begin
-          if (too_large) begin
+          state_q <= NOISE_DECIDE;
+        end
+        NOISE_DECIDE: begin
+          if (too_large_q) begin
             value_q     <= '1;
             done_q      <= 1'b1;
             saturated_q <= 1'b1;
@@ -102,12 +112,18 @@ module dh_est_channel_noise
     end
   end
 
-  // Operands
+  // Operands: the sums as they come, the rounded dividend, then its range
   always_ff @(posedge clk_i) begin
     if (start_i) begin
+      sum_q    <= noise_sum_i;
+      count_q  <= noise_count_i;
+      count3_q <= (NCNT_W + 2)'(noise_count_i) + (NCNT_W + 2)'({noise_count_i, 1'b0});
+    end
+    if (state_q == NOISE_ROUND) begin
       dividend_q <= rounded;
-      count_q    <= noise_count_i;
-      count3_q   <= (NCNT_W + 2)'(noise_count_i) + (NCNT_W + 2)'({noise_count_i, 1'b0});
+    end
+    if (state_q == NOISE_COMPARE) begin
+      too_large_q <= too_large;
     end
   end
 

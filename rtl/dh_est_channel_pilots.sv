@@ -1,7 +1,9 @@
 // Pilot references and the packet's slope constants.
-// Each pilot column's H is folded into g_m with the stream signs, and the reference is written when the
-// pilot's last column arrives. After the scan, one shared divider forms kbar, the squares of the pilot
-// offsets are summed into Q over one pilot per cycle, and the divider forms invQ = floor(2^(b + 17) / Q).
+// Each pilot column's H is folded into g_m with its stream sign, and the reference is written when the
+// pilot's last column arrives. After the scan the divider forms kbar, the squares of the pilot offsets are
+// summed into Q over one pilot per cycle, and a radix-2 recurrence forms invQ = floor(2^(b + 17) / Q) in
+// INVQ_W cycles. We keep invQ off the radix-4 divider because its trial subtractions at the 24-bit width of
+// Q do not fit one cycle at 600 MHz.
 `include "dh_assert.svh"
 
 module dh_est_channel_pilots
@@ -13,9 +15,8 @@ module dh_est_channel_pilots
     input logic rst_ni,
 
     // Pass
-    input logic             start_i,
-    input logic             ctx_i,
-    input logic [N_ANT-1:0] stream_signs_i,
+    input logic start_i,
+    input logic ctx_i,
 
     // Pilot tones in scan order
     input  logic                   record_i,
@@ -26,6 +27,7 @@ module dh_est_channel_pilots
     input logic                     column_valid_i,
     input logic   [      COL_W-1:0] column_i,
     input logic                     last_column_i,
+    input logic                     negate_i,
     input logic   [PILOT_IDX_W-1:0] column_index_i,
     input logic   [    TONE_AW-1:0] column_tone_i,
     input dh_iq_t [      N_ANT-1:0] h_i,
@@ -39,13 +41,16 @@ module dh_est_channel_pilots
   localparam int unsigned SUM_W = TONE_AW + PILOT_IDX_W;
   localparam int unsigned DIFF_W = TONE_AW + 1;
   localparam int unsigned SQUARE_W = 2 * TONE_AW;
-  localparam int unsigned QUOTIENT_W = 20;
-  localparam int unsigned DIVIDEND_W = QSUM_W + 18;
-  localparam int unsigned DIVIDE_CYCLES = QUOTIENT_W / 2;
-  localparam int unsigned WAIT_W = $clog2(DIVIDE_CYCLES + 1);
+  // kbar on the radix-4 divider
+  localparam int unsigned KBAR_QUOTIENT_W = TONE_AW + (TONE_AW % 2);
+  localparam int unsigned KBAR_DIVIDEND_W = SUM_W + 1;
+  localparam int unsigned KBAR_CYCLES = KBAR_QUOTIENT_W / 2;
+  // invQ, one bit a cycle
+  localparam int unsigned INVERSE_CYCLES = INVQ_W;
+  localparam int unsigned WAIT_W = $clog2(INVERSE_CYCLES + 1);
+  localparam int unsigned REM_W = QSUM_W + 1;
   // Difference, square and sum stages behind the pilot select
   localparam int unsigned SQUARE_DRAIN = 3;
-  localparam int unsigned INV_SHIFT = 17;
 
   typedef enum logic [2:0] {
     PILOTS_IDLE,
@@ -58,27 +63,23 @@ module dh_est_channel_pilots
 
   typedef logic signed [GREF_W-1:0] gref_part_t;
 
-  // Pilot references
+  // Pilot references: g = sum of w_s H[:, s], the sign taken as an inversion and a carry
   gref_part_t       [N_ANT-1:0][1:0] acc_q;
   gref_part_t       [N_ANT-1:0][1:0] folded;
   dh_est_pilot_wr_t                  pilot_wr_q;
-  logic                              negate;
-
-  assign negate = stream_signs_i[ANT_W'(column_i)];
 
   always_comb begin
     for (int unsigned r = 0; r < N_ANT; r++) begin
-      gref_part_t term_re;
-      gref_part_t term_im;
-      term_re = negate ? -GREF_W'(h_i[r].re) : GREF_W'(h_i[r].re);
-      term_im = negate ? -GREF_W'(h_i[r].im) : GREF_W'(h_i[r].im);
-      if (column_i == '0) begin
-        folded[r][0] = term_re;
-        folded[r][1] = term_im;
-      end else begin
-        folded[r][0] = acc_q[r][0] + term_re;
-        folded[r][1] = acc_q[r][1] + term_im;
-      end
+      gref_part_t base_re;
+      gref_part_t base_im;
+      gref_part_t h_re;
+      gref_part_t h_im;
+      base_re = (column_i == '0) ? '0 : acc_q[r][0];
+      base_im = (column_i == '0) ? '0 : acc_q[r][1];
+      h_re = GREF_W'(h_i[r].re);
+      h_im = GREF_W'(h_i[r].im);
+      folded[r][0] = base_re + (negate_i ? ~h_re : h_re) + GREF_W'(negate_i);
+      folded[r][1] = base_im + (negate_i ? ~h_im : h_im) + GREF_W'(negate_i);
     end
   end
 
@@ -129,32 +130,31 @@ module dh_est_channel_pilots
   assign next_index_o = count_q[PILOT_IDX_W-1:0];
 
   // Constants
-  pilots_state_e                     state_q;
-  logic           [      WAIT_W-1:0] wait_q;
-  logic           [ PILOT_CNT_W-1:0] select_q;
-  logic           [SQUARE_DRAIN-1:0] square_valid_q;
-  logic signed    [      DIFF_W-1:0] diff_q;
-  logic           [    SQUARE_W-1:0] square_q;
-  logic           [      QSUM_W-1:0] q_sum_q;
-  logic           [     QBITS_W-1:0] bits_q;
-  logic           [      QSUM_W+1:0] q_sum3_q;
-  logic           [      KBAR_W-1:0] kbar_q;
-  logic           [      INVQ_W-1:0] inv_q_q;
-  logic                              q_zero_q;
-  logic                              ctx_q;
-  dh_est_packet_t                    packet_q;
+  pilots_state_e                        state_q;
+  logic           [         WAIT_W-1:0] wait_q;
+  logic           [    PILOT_CNT_W-1:0] select_q;
+  logic           [   SQUARE_DRAIN-1:0] square_valid_q;
+  logic signed    [         DIFF_W-1:0] diff_q;
+  logic           [       SQUARE_W-1:0] square_q;
+  logic           [         QSUM_W-1:0] q_sum_q;
+  logic           [        QBITS_W-1:0] bits_q;
+  logic           [         KBAR_W-1:0] kbar_q;
+  logic           [         INVQ_W-1:0] inv_q_q;
+  logic                                 q_zero_q;
+  logic                                 ctx_q;
+  dh_est_packet_t                       packet_q;
 
-  logic                              divide_start;
-  logic           [  DIVIDEND_W-1:0] dividend;
-  logic           [      QSUM_W-1:0] divisor;
-  logic           [      QSUM_W+1:0] divisor3;
-  // Both quotients are below 2^19
+  logic                                 divide_start;
+  // The divider's side channel is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic           [  QUOTIENT_W-1:0] quotient;
+  logic                                 divider_aux;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [     QBITS_W-1:0] bit_length;
-  logic                              selecting;
-  logic                              dividing_inverse;
+  logic           [KBAR_DIVIDEND_W-1:0] kbar_dividend;
+  logic           [KBAR_QUOTIENT_W-1:0] kbar_quotient;
+  logic           [        QBITS_W-1:0] bit_length;
+  logic                                 selecting;
+  logic           [          REM_W-1:0] remainder_q;
+  logic           [          REM_W-1:0] trial;
 
   // Bit length of Q
   always_comb begin
@@ -200,14 +200,14 @@ module dh_est_channel_pilots
               q_zero_q <= 1'b1;
               state_q  <= PILOTS_PACKET;
             end else begin
-              wait_q  <= WAIT_W'(DIVIDE_CYCLES - 1);
+              wait_q  <= WAIT_W'(KBAR_CYCLES - 1);
               state_q <= PILOTS_KBAR;
             end
           end
         end
         PILOTS_KBAR: begin
           if (wait_q == '0) begin
-            kbar_q  <= KBAR_W'(quotient);
+            kbar_q  <= KBAR_W'(kbar_quotient);
             state_q <= PILOTS_SQUARES;
           end else begin
             wait_q <= wait_q - 1'b1;
@@ -221,21 +221,23 @@ module dh_est_channel_pilots
           end
         end
         PILOTS_BITS: begin
-          bits_q   <= bit_length;
-          q_sum3_q <= (QSUM_W + 2)'(q_sum_q) + (QSUM_W + 2)'({q_sum_q, 1'b0});
+          // 2^(b + 17) / Q from its leading bit: the first partial remainder is 2^(b - 1)
+          bits_q      <= bit_length;
+          remainder_q <= REM_W'(1) << (bit_length - 1'b1);
+          inv_q_q     <= '0;
           if (q_sum_q == '0) begin
-            inv_q_q  <= '0;
             q_zero_q <= 1'b1;
             state_q  <= PILOTS_PACKET;
           end else begin
             q_zero_q <= 1'b0;
             state_q  <= PILOTS_INVERSE;
-            wait_q   <= WAIT_W'(DIVIDE_CYCLES);
+            wait_q   <= WAIT_W'(INVERSE_CYCLES - 1);
           end
         end
         PILOTS_INVERSE: begin
+          inv_q_q <= {inv_q_q[INVQ_W-2:0], !trial[REM_W-1]};
+          remainder_q <= (trial[REM_W-1] ? remainder_q : trial) << 1;
           if (wait_q == '0) begin
-            inv_q_q <= INVQ_W'(quotient);
             state_q <= PILOTS_PACKET;
           end else begin
             wait_q <= wait_q - 1'b1;
@@ -264,44 +266,35 @@ module dh_est_channel_pilots
     square_q <= SQUARE_W'(diff_q * diff_q);
   end
 
-  // Divider: kbar from the finish cycle, invQ from the cycle after PILOTS_BITS
-  assign divide_start = ((state_q == PILOTS_IDLE) && finish_i && (count_q != '0))
-      || ((state_q == PILOTS_INVERSE) && (wait_q == WAIT_W'(DIVIDE_CYCLES)));
+  // Inverse step: the remainder stays below 2Q, so one subtraction of REM_W bits decides each bit
+  assign trial = remainder_q - REM_W'(q_sum_q);
 
-  always_comb begin
-    if (state_q == PILOTS_IDLE) begin
-      dividend = DIVIDEND_W'(tone_sum_q) + DIVIDEND_W'(count_q >> 1);
-      divisor  = QSUM_W'(count_q);
-      divisor3 = (QSUM_W + 2)'(count_q) * (QSUM_W + 2)'(3);
-    end else begin
-      dividend = DIVIDEND_W'(1) << ((QBITS_W + 1)'(bits_q) + (QBITS_W + 1)'(INV_SHIFT));
-      divisor  = q_sum_q;
-      divisor3 = q_sum3_q;
-    end
-  end
+  // kbar = floor((sum of k_m + floor(N_P / 2)) / N_P), from the finish cycle
+  assign divide_start = (state_q == PILOTS_IDLE) && finish_i && (count_q != '0);
+  assign kbar_dividend = KBAR_DIVIDEND_W'(tone_sum_q) + KBAR_DIVIDEND_W'(count_q >> 1);
 
   dh_divider #(
-      .DIVIDEND_W(DIVIDEND_W),
-      .DIVISOR_W (QSUM_W),
-      .QUOTIENT_W(QUOTIENT_W),
+      .DIVIDEND_W(KBAR_DIVIDEND_W),
+      .DIVISOR_W (PILOT_CNT_W),
+      .QUOTIENT_W(KBAR_QUOTIENT_W),
       .AUX_W     (1)
   ) u_divider (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .start_i   (divide_start),
-      .dividend_i(dividend),
-      .divisor_i (divisor),
-      .divisor3_i(divisor3),
-      .aux_i     (state_q == PILOTS_INVERSE),
-      .quotient_o(quotient),
-      .aux_o     (dividing_inverse)
+      .dividend_i(kbar_dividend),
+      .divisor_i (count_q),
+      .divisor3_i((PILOT_CNT_W + 2)'(count_q) + (PILOT_CNT_W + 2)'({count_q, 1'b0})),
+      .aux_i     (1'b0),
+      .quotient_o(kbar_quotient),
+      .aux_o     (divider_aux)
   );
 
   assign pilot_wr_o = pilot_wr_q;
   assign packet_o   = packet_q;
 
-  `DH_ASSERT(KbarQuotient, ((state_q == PILOTS_KBAR) && (wait_q == '0)) |-> !dividing_inverse)
-  `DH_ASSERT(InverseQuotient, ((state_q == PILOTS_INVERSE) && (wait_q == '0)) |-> dividing_inverse)
+  `DH_ASSERT(InverseRemainder,
+             (state_q == PILOTS_INVERSE) |-> (remainder_q < (REM_W'(q_sum_q) << 1)))
   `DH_ASSERT(PilotCountInRange, 32'(count_q) <= MAX_PILOTS)
   `DH_ASSERT(RecordBelowLimit, record_i |-> (32'(count_q) < MAX_PILOTS))
   `DH_ASSERT(FinishWhenIdle, finish_i |-> (state_q == PILOTS_IDLE))

@@ -22,8 +22,8 @@ package dh_est_channel_pkg;
   parameter int unsigned STEPS = N_TONES + HALF_TAPS;
   parameter int unsigned STEP_W = $clog2(STEPS + 1);
   // Cycles from a column's issue to its scaled sum and reciprocal, and on to its H
-  parameter int unsigned SMOOTH_LAT = 4;
-  parameter int unsigned SCALE_LAT = 3;
+  parameter int unsigned SMOOTH_LAT = 7;
+  parameter int unsigned SCALE_LAT = 4;
   parameter int unsigned COLUMN_LAT = SMOOTH_LAT + SCALE_LAT;
   // Entries of the training lookahead buffer
   parameter int unsigned LOOKAHEAD = 4;
@@ -81,6 +81,7 @@ package dh_est_channel_pkg;
     logic [TONE_AW-1:0]     tone;
     logic [COL_W-1:0]       col;
     logic                   last_col;
+    logic                   negate;
     logic                   tlast;
     logic                   zero;
     logic [PILOT_IDX_W-1:0] pilot_index;

@@ -1,7 +1,9 @@
 // Column of weighted sums times the reciprocal, rounded by 2^-SCALE_SHIFT and saturated to 16 bits.
-// Each part is split into four partial products of at most 15 x 10 bits. The next stage sums their low
-// SCALE_SHIFT bits with the rounding constant into a carry, and the last adds their top bits with that
-// carry and saturates. The pipeline has no control: results follow operands by three cycles.
+// Each part is cut into three 10-bit chunks and the reciprocal into two 9-bit halves, giving six partial
+// products of at most 10 x 10 bits. They are added in pairs of one chunk into three terms, the low
+// SCALE_SHIFT bits of the terms are summed with the rounding constant into a carry, and the last stage adds
+// the top bits with that carry and saturates. The pipeline has no control: results follow operands by
+// SCALE_LAT cycles.
 `include "dh_assert.svh"
 
 module dh_est_channel_scale
@@ -20,77 +22,79 @@ module dh_est_channel_scale
     output logic                  saturated_o
 );
 
+  localparam int unsigned CHUNK_W = 10;
+  localparam int unsigned N_CHUNKS = 3;
+  localparam int unsigned TOP_CHUNK_W = NUM_W - 2 * CHUNK_W;
+  localparam int unsigned HALF_W = RECIP_W / 2;
+  // A partial product: a chunk (with sign room) times a reciprocal half
+  localparam int unsigned PP_W = CHUNK_W + HALF_W + 2;
+  // A term: chunk c times the whole reciprocal, at weight 2^(CHUNK_W c)
+  localparam int unsigned TERM_W = CHUNK_W + RECIP_W + 2;
   localparam int unsigned PROD_W = NUM_W + RECIP_W;
-  localparam int unsigned X_LO_W = NUM_W / 2;
-  localparam int unsigned X_HI_W = NUM_W - X_LO_W;
-  localparam int unsigned Y_LO_W = RECIP_W / 2;
-  localparam int unsigned Y_HI_W = RECIP_W - Y_LO_W;
-  localparam int unsigned PP_W = X_HI_W + Y_HI_W + 1;
   localparam int unsigned TOP_W = PROD_W - SCALE_SHIFT;
-  localparam int unsigned N_PP = 4;
-  localparam int unsigned CARRY_W = 3;
+  localparam int unsigned CARRY_W = 2;
   localparam int unsigned N_PARTS = 2 * N_ANT;
 
   typedef logic signed [PP_W-1:0] pp_t;
-  typedef pp_t [N_PP-1:0] pp_set_t;
-
-  // Partial product weights: hi*hi, hi*lo, lo*hi, lo*lo
-  localparam int unsigned W_HH = X_LO_W + Y_LO_W;
-  localparam int unsigned W_HL = X_LO_W;
-  localparam int unsigned W_LH = Y_LO_W;
+  typedef pp_t [N_CHUNKS-1:0][1:0] pp_set_t;
+  typedef logic signed [TERM_W-1:0] term_t;
+  typedef term_t [N_CHUNKS-1:0] term_set_t;
 
   function automatic pp_set_t partials(input logic signed [NUM_W-1:0] x,
                                        input logic [RECIP_W-1:0] y);
-    logic signed [X_HI_W-1:0] x_hi;
-    logic signed [  X_LO_W:0] x_lo;
-    logic signed [  Y_HI_W:0] y_hi;
-    logic signed [  Y_LO_W:0] y_lo;
-    pp_set_t                  result;
-    x_hi      = x[NUM_W-1:X_LO_W];
-    x_lo      = {1'b0, x[X_LO_W-1:0]};
-    y_hi      = {1'b0, y[RECIP_W-1:Y_LO_W]};
-    y_lo      = {1'b0, y[Y_LO_W-1:0]};
-    result[0] = PP_W'(x_hi * y_hi);
-    result[1] = PP_W'(x_hi * y_lo);
-    result[2] = PP_W'(x_lo * y_hi);
-    result[3] = PP_W'(x_lo * y_lo);
+    pp_set_t                 result;
+    logic signed [ HALF_W:0] y_half [       2];
+    logic signed [CHUNK_W:0] chunk  [N_CHUNKS];
+    y_half[0] = {1'b0, y[HALF_W-1:0]};
+    y_half[1] = {1'b0, y[RECIP_W-1:HALF_W]};
+    chunk[0]  = {1'b0, x[CHUNK_W-1:0]};
+    chunk[1]  = {1'b0, x[2*CHUNK_W-1:CHUNK_W]};
+    chunk[2]  = (CHUNK_W + 1)'($signed(x[NUM_W-1:2*CHUNK_W]));
+    for (int unsigned c = 0; c < N_CHUNKS; c++) begin
+      for (int unsigned h = 0; h < 2; h++) begin
+        result[c][h] = PP_W'(chunk[c] * y_half[h]);
+      end
+    end
     return result;
   endfunction
 
-  function automatic logic signed [PROD_W-1:0] term(input pp_set_t pps, input int unsigned index);
-    logic signed [PROD_W-1:0] value;
-    value = PROD_W'(pps[index]);
-    case (index)
-      0: return value <<< W_HH;
-      1: return value <<< W_HL;
-      2: return value <<< W_LH;
-      default: return value;
-    endcase
+  // Chunk c times the reciprocal
+  function automatic term_set_t terms(input pp_set_t pps);
+    term_set_t result;
+    for (int unsigned c = 0; c < N_CHUNKS; c++) begin
+      result[c] = TERM_W'(pps[c][0]) + (TERM_W'(pps[c][1]) <<< HALF_W);
+    end
+    return result;
+  endfunction
+
+  // The terms at their weights, full width
+  function automatic logic signed [PROD_W-1:0] weighted(input term_set_t t, input int unsigned c);
+    return PROD_W'(t[c]) <<< (CHUNK_W * c);
   endfunction
 
   // Each chunk reads its own bits of the full-width terms
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // Low chunk with the rounding constant
-  function automatic logic [CARRY_W-1:0] low_carry(input pp_set_t pps);
+  // Low bits with the rounding constant, as a carry into the top
+  function automatic logic [CARRY_W-1:0] low_carry(input term_set_t t);
     logic        [SCALE_SHIFT+CARRY_W-1:0] sum;
     logic signed [             PROD_W-1:0] value;
     sum = (SCALE_SHIFT + CARRY_W)'(1) << (SCALE_SHIFT - 1);
-    for (int unsigned i = 0; i < N_PP; i++) begin
-      value = term(pps, i);
+    for (int unsigned c = 0; c < N_CHUNKS; c++) begin
+      value = weighted(t, c);
       sum   = sum + (SCALE_SHIFT + CARRY_W)'(value[SCALE_SHIFT-1:0]);
     end
     return CARRY_W'(sum >> SCALE_SHIFT);
   endfunction
 
-  // Top chunk, which holds the rounded result
-  function automatic logic signed [TOP_W-1:0] top_sum(input pp_set_t pps,
+  // Top bits, which hold the rounded result
+  function automatic logic signed [TOP_W-1:0] top_sum(input term_set_t t,
                                                       input logic [CARRY_W-1:0] carry);
     logic signed [ TOP_W-1:0] sum;
     logic signed [PROD_W-1:0] value;
     sum = TOP_W'(carry);
-    for (int unsigned i = 0; i < N_PP; i++) begin
-      value = term(pps, i);
+    for (int unsigned c = 0; c < N_CHUNKS; c++) begin
+      value = weighted(t, c);
       sum   = sum + value[PROD_W-1-:TOP_W];
     end
     return sum;
@@ -112,27 +116,31 @@ module dh_est_channel_scale
     return {1'b0, IQ_W'(value)};
   endfunction
 
-  pp_set_t [N_PARTS-1:0]              pp_q;
-  pp_set_t [N_PARTS-1:0]              pp2_q;
-  logic    [N_PARTS-1:0][CARRY_W-1:0] carry_q;
-  logic    [N_PARTS-1:0][   IQ_W-1:0] result_q;
-  logic    [N_PARTS-1:0]              clipped_q;
-  logic    [N_PARTS-1:0][     IQ_W:0] result;
+  pp_set_t   [N_PARTS-1:0]              pp_q;
+  term_set_t [N_PARTS-1:0]              term_q;
+  term_set_t [N_PARTS-1:0]              term2_q;
+  logic      [N_PARTS-1:0][CARRY_W-1:0] carry_q;
+  logic      [N_PARTS-1:0][   IQ_W-1:0] result_q;
+  logic      [N_PARTS-1:0]              clipped_q;
+  logic      [N_PARTS-1:0][     IQ_W:0] result;
 
   for (genvar p = 0; p < N_PARTS; p++) begin : g_part
     logic signed [NUM_W-1:0] operand;
     assign operand   = (p % 2 == 0) ? num_i[p/2].re : num_i[p/2].im;
-    assign result[p] = saturate(top_sum(pp2_q[p], carry_q[p]));
+    assign result[p] = saturate(top_sum(term2_q[p], carry_q[p]));
 
     always_ff @(posedge clk_i) begin
       // Stage 1: partial products
       pp_q[p]      <= partials(operand, recip_i);
 
-      // Stage 2: low chunk
-      pp2_q[p]     <= pp_q[p];
-      carry_q[p]   <= low_carry(pp_q[p]);
+      // Stage 2: chunk terms
+      term_q[p]    <= terms(pp_q[p]);
 
-      // Stage 3: top chunk and saturation
+      // Stage 3: low bits
+      term2_q[p]   <= term_q[p];
+      carry_q[p]   <= low_carry(term_q[p]);
+
+      // Stage 4: top bits and saturation
       result_q[p]  <= result[p][IQ_W-1:0];
       clipped_q[p] <= result[p][IQ_W];
     end
@@ -144,6 +152,10 @@ module dh_est_channel_scale
   end
 
   assign saturated_o = |clipped_q;
+
+  if ((TOP_CHUNK_W > CHUNK_W) || (TOP_CHUNK_W < 2)) begin : g_width_check
+    $error("dh_est_channel_scale: a %0d-bit sum does not fit three %0d-bit chunks", NUM_W, CHUNK_W);
+  end
 
   `DH_ASSERT(
       RecipInRange,

@@ -1,8 +1,8 @@
 // Seven-tone window of LS sums and the weighted sum of one column per cycle.
 // A shift finishes the LS sums of the entering tone and moves the window one tone on, taking the new
-// centre's weight constants. Each issued column forms N = sum of u_j S[k + j] as masked symmetric pairs,
-// four tap products and one sum, then scales it by 2^e, while the reciprocal of the centre's normalized
-// weight sum runs beside it. Both leave SMOOTH_LAT cycles after the issue.
+// centre's weight constants and the first digit of its reciprocal. Each issued column forms
+// N = sum of u_j S[k + j] from masked symmetric pairs, tap products by nibble and a two-level sum, then
+// scales it by 2^e, while the reciprocal runs beside it. Both leave SMOOTH_LAT cycles after the issue.
 `include "dh_assert.svh"
 
 module dh_est_channel_smooth
@@ -31,6 +31,9 @@ module dh_est_channel_smooth
 );
 
   localparam int unsigned PAIRS = HALF_TAPS + 1;
+  localparam int unsigned NIBBLE_PROD_W = PAIR_W + 5;
+  // Stages that carry e to the scaling
+  localparam int unsigned SHIFT_STAGES = SMOOTH_LAT - 1;
 
   typedef struct packed {
     logic signed [TAP_PROD_W-1:0] im;
@@ -66,98 +69,142 @@ module dh_est_channel_smooth
 
   assign centre_o = centre_q;
 
-  // Column select, training mask and symmetric pairs
-  pair_iq_t [N_ANT-1:0][  PAIRS-1:0] pair;
-  pair_iq_t [N_ANT-1:0][  PAIRS-1:0] pair_q;
-  prod_iq_t [N_ANT-1:0][  PAIRS-1:0] prod_q;
-  num_iq_t  [N_ANT-1:0]              num_q;
-  num_iq_t  [N_ANT-1:0]              scaled_q;
-  logic     [      2:0][SHIFT_W-1:0] shift_q;
+  // First digit of the centre's reciprocal, taken as the centre loads
+  logic [WSUM_W-1:0] first_remainder_q;
+  logic [       1:0] first_digit_q;
+  logic [WSUM_W-1:0] first_remainder;
+  logic [       1:0] first_digit;
 
-  always_comb begin
-    for (int unsigned r = 0; r < N_ANT; r++) begin
-      for (int unsigned i = 0; i < PAIRS; i++) begin
-        ls_iq_t low;
-        ls_iq_t high;
-        low  = trained_q[HALF_TAPS-i] ? tone_q[HALF_TAPS-i][r][ANT_W'(col_i)] : '0;
-        high = trained_q[HALF_TAPS+i] ? tone_q[HALF_TAPS+i][r][ANT_W'(col_i)] : '0;
-        if (i == 0) begin
-          pair[r][i].re = PAIR_W'(low.re);
-          pair[r][i].im = PAIR_W'(low.im);
-        end else begin
-          pair[r][i].re = PAIR_W'(low.re) + PAIR_W'(high.re);
-          pair[r][i].im = PAIR_W'(low.im) + PAIR_W'(high.im);
-        end
-      end
+  dh_est_channel_digit u_first_digit (
+      .divisor_i  (step_i.centre.divisor),
+      .divisor3_i (step_i.centre.divisor3),
+      .remainder_i(step_i.centre.remainder),
+      .remainder_o(first_remainder),
+      .digit_o    (first_digit)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (shift_i) begin
+      first_remainder_q <= first_remainder;
+      first_digit_q     <= first_digit;
     end
   end
 
+  // Column select with the training mask, symmetric pairs, tap products by nibble, their sums
+  typedef struct packed {
+    logic signed [NIBBLE_PROD_W-1:0] im;
+    logic signed [NIBBLE_PROD_W-1:0] re;
+  } nibble_iq_t;
+
+  ls_iq_t     [      WINDOW-1:0][  N_ANT-1:0]      select_q;
+  pair_iq_t   [       N_ANT-1:0][  PAIRS-1:0]      pair_q;
+  nibble_iq_t [       N_ANT-1:0][  PAIRS-1:0][1:0] nibble_q;
+  prod_iq_t   [       N_ANT-1:0][  PAIRS-1:0]      prod_q;
+  num_iq_t    [       N_ANT-1:0][        1:0]      half_q;
+  num_iq_t    [       N_ANT-1:0]                   num_q;
+  num_iq_t    [       N_ANT-1:0]                   scaled_q;
+  logic       [SHIFT_STAGES-1:0][SHIFT_W-1:0]      shift_q;
+
+  function automatic pair_iq_t pair_sum(input ls_iq_t low, input ls_iq_t high, input logic single);
+    pair_iq_t result;
+    result.re = PAIR_W'(low.re) + (single ? '0 : PAIR_W'(high.re));
+    result.im = PAIR_W'(low.im) + (single ? '0 : PAIR_W'(high.im));
+    return result;
+  endfunction
+
   always_ff @(posedge clk_i) begin
-    // Stage 0: pairs
-    pair_q     <= pair;
+    // Stage 0: column of every window tone, untrained tones as zero
+    for (int unsigned j = 0; j < WINDOW; j++) begin
+      for (int unsigned r = 0; r < N_ANT; r++) begin
+        select_q[j][r] <= trained_q[j] ? tone_q[j][r][ANT_W'(col_i)] : '0;
+      end
+    end
     shift_q[0] <= centre_q.shift;
 
-    // Stage 1: tap products
+    // Stage 1: symmetric pairs
     for (int unsigned r = 0; r < N_ANT; r++) begin
       for (int unsigned i = 0; i < PAIRS; i++) begin
-        prod_q[r][i].re <= TAP_PROD_W'(pair_q[r][i].re * $signed({1'b0, taps_i[i]}));
-        prod_q[r][i].im <= TAP_PROD_W'(pair_q[r][i].im * $signed({1'b0, taps_i[i]}));
+        pair_q[r][i] <= pair_sum(select_q[HALF_TAPS-i][r], select_q[HALF_TAPS+i][r], i == 0);
       end
     end
-    shift_q[1] <= shift_q[0];
 
-    // Stage 2: weighted sum
+    // Stage 2: products with each nibble of the tap
     for (int unsigned r = 0; r < N_ANT; r++) begin
-      logic signed [NUM_W-1:0] sum_re;
-      logic signed [NUM_W-1:0] sum_im;
-      sum_re = '0;
-      sum_im = '0;
       for (int unsigned i = 0; i < PAIRS; i++) begin
-        sum_re = sum_re + NUM_W'(prod_q[r][i].re);
-        sum_im = sum_im + NUM_W'(prod_q[r][i].im);
+        for (int unsigned n = 0; n < 2; n++) begin
+          logic signed [4:0] nibble;
+          nibble = $signed({1'b0, taps_i[i][4*n+:4]});
+          nibble_q[r][i][n].re <= NIBBLE_PROD_W'(pair_q[r][i].re * nibble);
+          nibble_q[r][i][n].im <= NIBBLE_PROD_W'(pair_q[r][i].im * nibble);
+        end
       end
-      num_q[r].re <= sum_re;
-      num_q[r].im <= sum_im;
     end
-    shift_q[2] <= shift_q[1];
 
-    // Stage 3: scale by 2^e, which cannot overflow because D 2^e < 2^11
+    // Stage 3: tap products
     for (int unsigned r = 0; r < N_ANT; r++) begin
-      scaled_q[r].re <= num_q[r].re <<< shift_q[2];
-      scaled_q[r].im <= num_q[r].im <<< shift_q[2];
+      for (int unsigned i = 0; i < PAIRS; i++) begin
+        prod_q[r][i].re <= TAP_PROD_W'(nibble_q[r][i][0].re) + (TAP_PROD_W'(nibble_q[r][i][1].re) <<< 4);
+        prod_q[r][i].im <= TAP_PROD_W'(nibble_q[r][i][0].im) + (TAP_PROD_W'(nibble_q[r][i][1].im) <<< 4);
+      end
+    end
+
+    // Stage 4: pairs of products
+    for (int unsigned r = 0; r < N_ANT; r++) begin
+      for (int unsigned h = 0; h < 2; h++) begin
+        half_q[r][h].re <= NUM_W'(prod_q[r][2*h].re) + NUM_W'(prod_q[r][2*h+1].re);
+        half_q[r][h].im <= NUM_W'(prod_q[r][2*h].im) + NUM_W'(prod_q[r][2*h+1].im);
+      end
+    end
+
+    // Stage 5: weighted sum
+    for (int unsigned r = 0; r < N_ANT; r++) begin
+      num_q[r].re <= half_q[r][0].re + half_q[r][1].re;
+      num_q[r].im <= half_q[r][0].im + half_q[r][1].im;
+    end
+
+    // Stage 6: scale by 2^e, which cannot overflow because D 2^e < 2^11
+    for (int unsigned r = 0; r < N_ANT; r++) begin
+      scaled_q[r].re <= num_q[r].re <<< shift_q[SHIFT_STAGES-1];
+      scaled_q[r].im <= num_q[r].im <<< shift_q[SHIFT_STAGES-1];
+    end
+
+    for (int unsigned k = 1; k < SHIFT_STAGES; k++) begin
+      shift_q[k] <= shift_q[k-1];
     end
   end
 
   assign num_o = scaled_q;
 
-  // Reciprocal of the centre's normalized weight sum
+  // Reciprocal of the centre's normalized weight sum, from its second digit on
   dh_est_channel_recip u_recip (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .valid_i    (issue_i && !centre_q.zero),
       .divisor_i  (centre_q.divisor),
       .divisor3_i (centre_q.divisor3),
-      .remainder_i(centre_q.remainder),
+      .remainder_i(first_remainder_q),
+      .digit_i    (first_digit_q),
       .exact_i    (centre_q.exact),
       .recip_o    (recip_o)
   );
 
   // Checks
-  logic [2:0] issued_q;
+  logic [SMOOTH_LAT-2:0] issued_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issued_q <= '0;
     end else begin
-      issued_q <= {issued_q[1:0], issue_i};
+      issued_q <= {issued_q[SMOOTH_LAT-3:0], issue_i};
     end
   end
 
   for (genvar r = 0; r < N_ANT; r++) begin : g_check
     `DH_ASSERT(ScaleFits,
-               issued_q[2] |-> (((num_q[r].re <<< shift_q[2]) >>> shift_q[2]) == num_q[r].re)
-                                          && (((num_q[r].im <<< shift_q[2]) >>> shift_q[2])
-                                              == num_q[r].im))
+               issued_q[SMOOTH_LAT-2] |->
+                   (((num_q[r].re <<< shift_q[SHIFT_STAGES-1]) >>> shift_q[SHIFT_STAGES-1]) == num_q[r].re)
+                   && (((num_q[r].im <<< shift_q[SHIFT_STAGES-1]) >>> shift_q[SHIFT_STAGES-1])
+                       == num_q[r].im))
   end
 
   `DH_ASSERT(IssueOnValidCentre, issue_i |-> centre_q.valid)

@@ -7,6 +7,7 @@ rtl/dh_est_channel_tmap.sv
 rtl/dh_est_channel_scan.sv
 rtl/dh_est_channel_fifo.sv
 rtl/dh_est_channel_noise.sv
+rtl/dh_est_channel_digit.sv
 rtl/dh_est_channel_recip.sv
 rtl/dh_est_channel_smooth.sv
 rtl/dh_est_channel_scale.sv
