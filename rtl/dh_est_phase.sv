@@ -101,12 +101,10 @@ module dh_est_phase
 
   typedef enum logic [3:0] {
     ST_IDLE,
-    ST_PREDICT,
     ST_DEROTATE,
     ST_ANGLES,
     ST_SLOPE,
     ST_GAIN,
-    ST_ERRORS,
     ST_UPDATE,
     ST_SEND
   } state_e;
@@ -151,8 +149,6 @@ module dh_est_phase
   logic [MAX_PILOTS-1:0] pilot_signs_q;
   logic [GAIN_SHIFT_W-1:0] phase_shift_q;
   logic [GAIN_SHIFT_W-1:0] slope_shift_q;
-  angle_t old_phase_q;
-  angle_t old_slope_q;
   angle_t old_phase_rate_q;
   angle_t old_slope_rate_q;
   angle_t phase_pred_q;
@@ -225,12 +221,12 @@ module dh_est_phase
   angle_t [MAX_PILOTS-1:0] pilot_angle_q;
   logic [MAX_PILOTS-1:0] pilot_zero_q;
   dk_t [MAX_PILOTS-1:0] pilot_dk_q;
+  logic [PILOT_CNT_W-1:0] angle_count_q;
+  angle_t [N_CTX-1:0] next_phase_q;
+  angle_t [N_CTX-1:0] next_neg_phase_q;
+  angle_t [N_CTX-1:0] next_slope_q;
 
   // Slope estimate
-  logic t0_valid_q;
-  angle_t t0_angle_q;
-  logic t0_zero_q;
-  dk_t t0_dk_q;
   logic t1_valid_q;
   logic signed [ANGLE_W-1:0] t1_theta_q;
   dk_t t1_dk_q;
@@ -255,7 +251,7 @@ module dh_est_phase
   logic signed [GAIN_PROD_W-1:0] g5_prod_q;
   logic signed [GAIN_SHIFTED_W-1:0] g6_shifted_q;
   logic signed [GAIN_SHIFTED_W-1:0] g7_rounded_q;
-  angle_t slope_error_q;
+  angle_t slope_error;
 
   // Loop update
   logic no_pilot;
@@ -281,7 +277,7 @@ module dh_est_phase
   // Queue side. A symbol enters the front once this half no longer reads the front's results, and an end
   // marker passes only when both halves are empty, to stay behind the packet's last symbol.
   assign start = data_valid_i && !data_desc_i.last && refs_valid_q[data_desc_i.ctx] && front_idle &&
-      !front_busy_q && (state_q != ST_PREDICT) && (state_q != ST_DEROTATE);
+      !front_busy_q && (state_q != ST_DEROTATE);
   assign pass_marker = data_valid_i && data_desc_i.last && front_idle && !front_busy_q &&
       (state_q == ST_IDLE) && rot_free;
   assign data_ready_o = start || pass_marker;
@@ -291,18 +287,21 @@ module dh_est_phase
   // Packet constants and loop state per context
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      refs_valid_q  <= '0;
-      n_pilots_q    <= '0;
-      kbar_q        <= '0;
-      q_zero_q      <= '0;
-      inv_q_q       <= '0;
-      q_bits_q      <= '0;
-      phase_q       <= '0;
-      slope_q       <= '0;
-      phase_rate_q  <= '0;
-      slope_rate_q  <= '0;
-      last_symbol_q <= '0;
-      seen_symbol_q <= '0;
+      refs_valid_q     <= '0;
+      n_pilots_q       <= '0;
+      kbar_q           <= '0;
+      q_zero_q         <= '0;
+      inv_q_q          <= '0;
+      q_bits_q         <= '0;
+      phase_q          <= '0;
+      slope_q          <= '0;
+      phase_rate_q     <= '0;
+      slope_rate_q     <= '0;
+      last_symbol_q    <= '0;
+      seen_symbol_q    <= '0;
+      next_phase_q     <= '0;
+      next_neg_phase_q <= '0;
+      next_slope_q     <= '0;
     end else begin
       if (ctx_take_i) begin
         refs_valid_q[ctx_take_id_i]  <= 1'b0;
@@ -323,6 +322,16 @@ module dh_est_phase
       if (start) begin
         last_symbol_q[data_desc_i.ctx] <= data_desc_i.symbol;
         seen_symbol_q[data_desc_i.ctx] <= 1'b1;
+      end
+      if (ctx_take_i) begin
+        next_phase_q[ctx_take_id_i]     <= '0;
+        next_neg_phase_q[ctx_take_id_i] <= '0;
+        next_slope_q[ctx_take_id_i]     <= '0;
+      end
+      if (state_q == ST_SEND) begin
+        next_phase_q[sym_ctx_q]     <= phase_q[sym_ctx_q] + phase_rate_q[sym_ctx_q];
+        next_neg_phase_q[sym_ctx_q] <= '0 - phase_q[sym_ctx_q] - phase_rate_q[sym_ctx_q];
+        next_slope_q[sym_ctx_q]     <= slope_q[sym_ctx_q] + slope_rate_q[sym_ctx_q];
       end
       if (state_q == ST_UPDATE) begin
         phase_q[sym_ctx_q]      <= phase_new;
@@ -391,10 +400,9 @@ module dh_est_phase
       unique case (state_q)
         ST_IDLE: begin
           if (take) begin
-            state_q <= ST_PREDICT;
+            state_q <= front_no_pilots_q ? ST_UPDATE : ST_DEROTATE;
           end
         end
-        ST_PREDICT: state_q <= (n_pilots == '0) ? ST_ERRORS : ST_DEROTATE;
         ST_DEROTATE: begin
           if (issue_count_q == n_pilots - 1'b1) begin
             state_q <= ST_ANGLES;
@@ -402,7 +410,7 @@ module dh_est_phase
         end
         ST_ANGLES: begin
           if (common_valid_q) begin
-            state_q <= sum_zero_q ? ST_ERRORS : ST_SLOPE;
+            state_q <= sum_zero_q ? ST_UPDATE : ST_SLOPE;
           end
         end
         ST_SLOPE: begin
@@ -412,23 +420,21 @@ module dh_est_phase
         end
         ST_GAIN: begin
           if (gain_pipe_q[GAIN_STAGES-1]) begin
-            state_q <= ST_ERRORS;
+            state_q <= ST_UPDATE;
           end
         end
-        ST_ERRORS: state_q <= ST_UPDATE;
         ST_UPDATE: state_q <= ST_SEND;
         ST_SEND: begin
           if (rot_free) begin
             state_q <= ST_IDLE;
           end
         end
-        default: state_q <= ST_IDLE;
+        default:   state_q <= ST_IDLE;
       endcase
     end
   end
 
-  // The symbol's descriptor, constants and loop state come with it from the front, and the prediction is
-  // formed in the next cycle
+  // The symbol's descriptor, constants, rates and prediction come with it from the front
   always_ff @(posedge clk_i) begin
     if (take) begin
       sym_slot_q       <= front_slot_q;
@@ -444,15 +450,11 @@ module dh_est_phase
       pilot_signs_q    <= ctx_cfg_i[front_ctx_q].pilot_signs;
       phase_shift_q    <= ctx_cfg_i[front_ctx_q].phase_shift;
       slope_shift_q    <= ctx_cfg_i[front_ctx_q].slope_shift;
-      old_phase_q      <= phase_q[front_ctx_q];
-      old_slope_q      <= slope_q[front_ctx_q];
+      phase_pred_q     <= next_phase_q[front_ctx_q];
+      neg_phase_pred_q <= next_neg_phase_q[front_ctx_q];
+      slope_pred_q     <= next_slope_q[front_ctx_q];
       old_phase_rate_q <= phase_rate_q[front_ctx_q];
       old_slope_rate_q <= slope_rate_q[front_ctx_q];
-    end
-    if (state_q == ST_PREDICT) begin
-      phase_pred_q     <= old_phase_q + old_phase_rate_q;
-      neg_phase_pred_q <= '0 - old_phase_q - old_phase_rate_q;
-      slope_pred_q     <= slope_en_q ? old_slope_q + old_slope_rate_q : '0;
     end
   end
 
@@ -561,18 +563,23 @@ module dh_est_phase
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pilot_valid_q  <= 1'b0;
+      angle_count_q  <= '0;
       summed_count_q <= '0;
       sum_issued_q   <= 1'b0;
       common_valid_q <= 1'b0;
     end else begin
       pilot_valid_q <= derotated;
       if (take) begin
+        angle_count_q  <= '0;
         summed_count_q <= '0;
         sum_issued_q   <= 1'b0;
         common_valid_q <= 1'b0;
       end else begin
         if (pilot_valid_q) begin
           summed_count_q <= summed_count_q + 1'b1;
+        end
+        if (cordic_out_valid && cordic_out_tag.op == OP_PILOT_ANGLE) begin
+          angle_count_q <= angle_count_q + 1'b1;
         end
         if (sum_issue) begin
           sum_issued_q <= 1'b1;
@@ -599,10 +606,15 @@ module dh_est_phase
     if (sum_issue) begin
       sum_zero_q <= (sum_re_q == '0) && (sum_im_q == '0);
     end
+    // Pilot angles queue up in pilot order, and the slope estimate takes them from the head
     if (cordic_out_valid && cordic_out_tag.op == OP_PILOT_ANGLE) begin
-      pilot_angle_q[cordic_out_tag.index] <= cordic_out_angle;
-      pilot_zero_q[cordic_out_tag.index]  <= cordic_out_tag.zero;
-      pilot_dk_q[cordic_out_tag.index]    <= cordic_out_tag.dk;
+      pilot_angle_q[PILOT_IDX_W'(angle_count_q)] <= cordic_out_angle;
+      pilot_zero_q[PILOT_IDX_W'(angle_count_q)]  <= cordic_out_tag.zero;
+      pilot_dk_q[PILOT_IDX_W'(angle_count_q)]    <= cordic_out_tag.dk;
+    end else if (state_q == ST_SLOPE && theta_count_q != n_pilots) begin
+      pilot_angle_q <= pilot_angle_q >> ANGLE_W;
+      pilot_zero_q  <= pilot_zero_q >> 1;
+      pilot_dk_q    <= pilot_dk_q >> DK_W;
     end
     if (cordic_out_valid && cordic_out_tag.op == OP_SUM_ANGLE) begin
       common_q <= cordic_out_angle;
@@ -619,13 +631,11 @@ module dh_est_phase
     if (!rst_ni) begin
       theta_count_q <= '0;
       term_count_q  <= '0;
-      t0_valid_q    <= 1'b0;
       t1_valid_q    <= 1'b0;
       t2_valid_q    <= 1'b0;
       t3_valid_q    <= 1'b0;
     end else begin
-      t0_valid_q <= (state_q == ST_SLOPE) && (theta_count_q != n_pilots);
-      t1_valid_q <= t0_valid_q;
+      t1_valid_q <= (state_q == ST_SLOPE) && (theta_count_q != n_pilots);
       t2_valid_q <= t1_valid_q;
       t3_valid_q <= t2_valid_q;
       if (take) begin
@@ -644,13 +654,8 @@ module dh_est_phase
 
   always_ff @(posedge clk_i) begin
     if (state_q == ST_SLOPE && theta_count_q != n_pilots) begin
-      t0_angle_q <= pilot_angle_q[PILOT_IDX_W'(theta_count_q)];
-      t0_zero_q  <= pilot_zero_q[PILOT_IDX_W'(theta_count_q)];
-      t0_dk_q    <= pilot_dk_q[PILOT_IDX_W'(theta_count_q)];
-    end
-    if (t0_valid_q) begin
-      t1_theta_q <= t0_zero_q ? '0 : t0_angle_q - common_q;
-      t1_dk_q    <= t0_dk_q;
+      t1_theta_q <= pilot_zero_q[0] ? '0 : pilot_angle_q[0] - common_q;
+      t1_dk_q    <= pilot_dk_q[0];
     end
     if (t1_valid_q) begin
       t2_lo_q <= $signed({1'b0, t1_theta_q[HALF_W-1:0]}) * t1_dk_q;
@@ -718,30 +723,34 @@ module dh_est_phase
     if (gain_pipe_q[5]) begin
       g7_rounded_q <= (g6_shifted_q + GAIN_SHIFTED_W'(1)) >>> 1;
     end
-    if (gain_pipe_q[6]) begin
-      if (g7_rounded_q > GAIN_SHIFTED_W'((1 << (ANGLE_W - 1)) - 1)) begin
-        slope_error_q <= ANGLE_W'((1 << (ANGLE_W - 1)) - 1);
-      end else if (g7_rounded_q < -GAIN_SHIFTED_W'(1 << (ANGLE_W - 1))) begin
-        slope_error_q <= ANGLE_W'(1 << (ANGLE_W - 1));
-      end else begin
-        slope_error_q <= ANGLE_W'(g7_rounded_q);
+  end
+
+  assign slope_error = (g7_rounded_q > GAIN_SHIFTED_W'((1 << (ANGLE_W - 1)) - 1)) ?
+      ANGLE_W'((1 << (ANGLE_W - 1)) - 1) : (g7_rounded_q < -GAIN_SHIFTED_W'(1 << (ANGLE_W - 1))) ?
+      ANGLE_W'(1 << (ANGLE_W - 1)) : ANGLE_W'(g7_rounded_q);
+
+  // e0, e1 and their rate steps, zero without pilots or with A = 0
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      common_error_q     <= '0;
+      common_step_q      <= '0;
+      slope_error_used_q <= '0;
+      slope_step_q       <= '0;
+    end else begin
+      if (state_q == ST_ANGLES && common_valid_q && !sum_zero_q) begin
+        common_error_q <= common_q;
+        common_step_q  <= angle_t'($signed(common_q) >>> phase_shift_q);
+      end
+      // Saturated e1 and its rate step stay zero when the slope is not tracked
+      if (gain_pipe_q[GAIN_STAGES-2] && slope_en_q && !sym_q_zero_q) begin
+        slope_error_used_q <= slope_error;
+        slope_step_q       <= angle_t'($signed(slope_error) >>> slope_shift_q);
       end
     end
   end
 
-  // Loop update: the errors and the rate steps, then the correction and the rates
+  // Loop update, and the next symbol's prediction once the state is written
   assign no_pilot = (n_pilots == '0) || sum_zero_q;
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == ST_ERRORS) begin
-      common_error_q <= no_pilot ? '0 : common_q;
-      slope_error_used_q <= (no_pilot || !slope_en_q || sym_q_zero_q) ? '0 : slope_error_q;
-      common_step_q <= no_pilot ? '0 : angle_t'($signed(common_q) >>> phase_shift_q);
-      slope_step_q <= (no_pilot || !slope_en_q || sym_q_zero_q) ? '0 : angle_t'($signed(
-          slope_error_q
-      ) >>> slope_shift_q);
-    end
-  end
 
   assign phase_new = phase_pred_q + common_error_q;
   assign slope_new = slope_en_q ? slope_pred_q + slope_error_used_q : '0;

@@ -49,9 +49,13 @@ module dh_est_phase_pilots
     output logic signed [       DK_W-1:0] dk_o
 );
 
-  localparam int unsigned PROD_W = GREF_W + IQ_W;
+  // Samples split at bit 8: each product, complex part and antenna sum is kept as a high and a low half,
+  // which are joined only at the end, so that no carry chain runs the full width before then
+  localparam int unsigned SAMPLE_LO_W = 8;
+  localparam int unsigned PROD_W = GREF_W + IQ_W - SAMPLE_LO_W + 1;
   localparam int unsigned PART_W = PROD_W + 1;
-  localparam int unsigned CORR_LAT = 2 + ANT_W;
+  localparam int unsigned HALF_SUM_W = PART_W + ANT_W;
+  localparam int unsigned CORR_LAT = 3 + ANT_W;
   localparam int unsigned NORM_BITS = 22;
   localparam int unsigned TABLE_DEPTH = N_CTX * MAX_PILOTS;
   localparam int unsigned TABLE_AW = $clog2(TABLE_DEPTH);
@@ -63,6 +67,7 @@ module dh_est_phase_pilots
   typedef logic signed [GREF_W-1:0] gref_t;
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [PART_W-1:0] part_t;
+  typedef logic signed [HALF_SUM_W-1:0] half_sum_t;
   typedef logic signed [CORR_W-1:0] corr_t;
   typedef logic signed [DK_W-1:0] dk_t;
 
@@ -116,13 +121,16 @@ module dh_est_phase_pilots
   // Correlation pipeline
   logic         [   CORR_LAT-1:0]                  corr_pipe_q;
   logic         [   CORR_LAT-1:0][PILOT_IDX_W-1:0] corr_index_q;
-  prod_t        [      N_ANT-1:0][            3:0] prod_q;
+  prod_t        [      N_ANT-1:0][            3:0] prod_hi_q;
+  prod_t        [      N_ANT-1:0][            3:0] prod_lo_q;
   dk_t                                             p1_dk_q;
-  part_t        [      N_ANT-1:0]                  part_re_q;
-  part_t        [      N_ANT-1:0]                  part_im_q;
+  part_t        [      N_ANT-1:0][            1:0] part_re_q;
+  part_t        [      N_ANT-1:0][            1:0] part_im_q;
   logic                                            corr_valid;
   logic         [PILOT_IDX_W-1:0]                  corr_index;
   corr_t                                           corr_re;
+  corr_t                                           corr_re_join_q;
+  corr_t                                           corr_im_join_q;
   corr_t                                           corr_im;
   logic                                            mag_valid_q;
   logic         [     CORR_W-1:0]                  mag_q;
@@ -267,7 +275,7 @@ module dh_est_phase_pilots
   assign arrive       = rd_pipe_q[SLOT_RD_LAT-1];
   assign arrive_index = rd_pipe_index_q[SLOT_RD_LAT-1];
 
-  // Correlation: products, complex parts, then one antenna tree level per stage
+  // Correlation: products and complex parts of each half
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       corr_pipe_q <= '0;
@@ -284,39 +292,50 @@ module dh_est_phase_pilots
     if (arrive) begin
       p1_dk_q <= table_dk_q;
       for (int r = 0; r < N_ANT; r++) begin
-        prod_q[r][0] <= gref_t'(table_q.gref[r][0]) * rd_data_i.samples[r].re;
-        prod_q[r][1] <= gref_t'(table_q.gref[r][1]) * rd_data_i.samples[r].im;
-        prod_q[r][2] <= gref_t'(table_q.gref[r][0]) * rd_data_i.samples[r].im;
-        prod_q[r][3] <= gref_t'(table_q.gref[r][1]) * rd_data_i.samples[r].re;
+        for (int k = 0; k < 4; k++) begin
+          logic signed [IQ_W-1:0] sample;
+          gref_t gref;
+          sample = (k == 0 || k == 3) ? rd_data_i.samples[r].re : rd_data_i.samples[r].im;
+          gref   = gref_t'(table_q.gref[r][(k==1||k==3)?1 : 0]);
+          prod_hi_q[r][k] <= gref * $signed(sample[IQ_W-1:SAMPLE_LO_W]);
+          prod_lo_q[r][k] <= gref * $signed({1'b0, sample[SAMPLE_LO_W-1:0]});
+        end
       end
     end
     if (corr_pipe_q[0]) begin
       for (int r = 0; r < N_ANT; r++) begin
-        part_re_q[r] <= PART_W'(prod_q[r][0]) + PART_W'(prod_q[r][1]);
-        part_im_q[r] <= PART_W'(prod_q[r][2]) - PART_W'(prod_q[r][3]);
+        part_re_q[r][1] <= PART_W'(prod_hi_q[r][0]) + PART_W'(prod_hi_q[r][1]);
+        part_re_q[r][0] <= PART_W'(prod_lo_q[r][0]) + PART_W'(prod_lo_q[r][1]);
+        part_im_q[r][1] <= PART_W'(prod_hi_q[r][2]) - PART_W'(prod_hi_q[r][3]);
+        part_im_q[r][0] <= PART_W'(prod_lo_q[r][2]) - PART_W'(prod_lo_q[r][3]);
       end
       dk_q[corr_index_q[0]] <= p1_dk_q;
     end
   end
 
+  // Antenna sums of each half, one tree level per stage
   for (genvar level = 0; level <= ANT_W; level++) begin : g_tree
     localparam int unsigned COUNT = N_ANT >> level;
-    corr_t [COUNT-1:0] re;
-    corr_t [COUNT-1:0] im;
+    half_sum_t [COUNT-1:0][1:0] re;
+    half_sum_t [COUNT-1:0][1:0] im;
 
     if (level == 0) begin : g_leaf
       for (genvar r = 0; r < N_ANT; r++) begin : g_ant
-        assign re[r] = CORR_W'(part_re_q[r]);
-        assign im[r] = CORR_W'(part_im_q[r]);
+        for (genvar h = 0; h < 2; h++) begin : g_half
+          assign re[r][h] = HALF_SUM_W'(part_re_q[r][h]);
+          assign im[r][h] = HALF_SUM_W'(part_im_q[r][h]);
+        end
       end
     end else begin : g_node
-      corr_t [COUNT-1:0] re_q;
-      corr_t [COUNT-1:0] im_q;
+      half_sum_t [COUNT-1:0][1:0] re_q;
+      half_sum_t [COUNT-1:0][1:0] im_q;
       always_ff @(posedge clk_i) begin
         if (corr_pipe_q[level]) begin
           for (int j = 0; j < COUNT; j++) begin
-            re_q[j] <= g_tree[level-1].re[2*j] + g_tree[level-1].re[2*j+1];
-            im_q[j] <= g_tree[level-1].im[2*j] + g_tree[level-1].im[2*j+1];
+            for (int h = 0; h < 2; h++) begin
+              re_q[j][h] <= g_tree[level-1].re[2*j][h] + g_tree[level-1].re[2*j+1][h];
+              im_q[j][h] <= g_tree[level-1].im[2*j][h] + g_tree[level-1].im[2*j+1][h];
+            end
           end
         end
       end
@@ -325,10 +344,18 @@ module dh_est_phase_pilots
     end
   end
 
+  // Halves joined
+  always_ff @(posedge clk_i) begin
+    if (corr_pipe_q[ANT_W+1]) begin
+      corr_re_join_q <= (CORR_W'(g_tree[ANT_W].re[0][1]) <<< SAMPLE_LO_W) + CORR_W'(g_tree[ANT_W].re[0][0]);
+      corr_im_join_q <= (CORR_W'(g_tree[ANT_W].im[0][1]) <<< SAMPLE_LO_W) + CORR_W'(g_tree[ANT_W].im[0][0]);
+    end
+  end
+
   assign corr_valid = corr_pipe_q[CORR_LAT-1];
   assign corr_index = corr_index_q[CORR_LAT-1];
-  assign corr_re    = g_tree[ANT_W].re[0];
-  assign corr_im    = g_tree[ANT_W].im[0];
+  assign corr_re    = corr_re_join_q;
+  assign corr_im    = corr_im_join_q;
 
   // Largest part of any c_m: its bit length is that of the OR of all magnitudes
   always_ff @(posedge clk_i or negedge rst_ni) begin
