@@ -197,5 +197,6 @@ runs the same files with the model's shared library, built with the build's ``DH
 Not covered
 -----------
 
-The accuracy targets against the float model and the end-to-end tests with the detector attached are outside
-this bench.
+A TMAP_DATA write at the very edge where the estimator stops holding a packet is not placed, because that edge
+depends on how long the RTL takes to release the last context after the last ``m_y`` beat. The accuracy
+targets against the float model and the end-to-end tests with the detector attached are outside this bench.
