@@ -2,7 +2,7 @@
 // Each pilot column's H is folded into g_m with its stream sign, and the reference is written when the
 // pilot's last column arrives. After the scan the divider forms kbar, the squares of the pilot offsets are
 // summed into Q over one pilot per cycle, and a radix-2 recurrence forms invQ = floor(2^(b + 17) / Q) in
-// INVQ_W cycles. We keep invQ off the radix-4 divider because its trial subtractions at the 24-bit width of
+// two cycles a bit. We keep invQ off the radix-4 divider because its trial subtractions at the 24-bit width of
 // Q do not fit one cycle at 600 MHz.
 `include "dh_assert.svh"
 
@@ -63,6 +63,34 @@ module dh_est_channel_pilots
 
   typedef logic signed [GREF_W-1:0] gref_part_t;
 
+  // Pilot columns, registered as they arrive
+  logic                     column_valid_q;
+  logic   [      COL_W-1:0] column_q;
+  logic                     last_column_q;
+  logic                     negate_q;
+  logic   [PILOT_IDX_W-1:0] column_index_q;
+  logic   [    TONE_AW-1:0] column_tone_q;
+  dh_iq_t [      N_ANT-1:0] h_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      column_valid_q <= 1'b0;
+    end else begin
+      column_valid_q <= column_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (column_valid_i) begin
+      column_q       <= column_i;
+      last_column_q  <= last_column_i;
+      negate_q       <= negate_i;
+      column_index_q <= column_index_i;
+      column_tone_q  <= column_tone_i;
+      h_q            <= h_i;
+    end
+  end
+
   // Pilot references: g = sum of w_s H[:, s], the sign taken as an inversion and a carry
   gref_part_t       [N_ANT-1:0][1:0] acc_q;
   gref_part_t       [N_ANT-1:0][1:0] folded;
@@ -74,17 +102,17 @@ module dh_est_channel_pilots
       gref_part_t base_im;
       gref_part_t h_re;
       gref_part_t h_im;
-      base_re = (column_i == '0) ? '0 : acc_q[r][0];
-      base_im = (column_i == '0) ? '0 : acc_q[r][1];
-      h_re = GREF_W'(h_i[r].re);
-      h_im = GREF_W'(h_i[r].im);
-      folded[r][0] = base_re + (negate_i ? ~h_re : h_re) + GREF_W'(negate_i);
-      folded[r][1] = base_im + (negate_i ? ~h_im : h_im) + GREF_W'(negate_i);
+      base_re = (column_q == '0) ? '0 : acc_q[r][0];
+      base_im = (column_q == '0) ? '0 : acc_q[r][1];
+      h_re = GREF_W'(h_q[r].re);
+      h_im = GREF_W'(h_q[r].im);
+      folded[r][0] = base_re + (negate_q ? ~h_re : h_re) + GREF_W'(negate_q);
+      folded[r][1] = base_im + (negate_q ? ~h_im : h_im) + GREF_W'(negate_q);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (column_valid_i) begin
+    if (column_valid_q) begin
       acc_q <= folded;
     end
   end
@@ -93,11 +121,11 @@ module dh_est_channel_pilots
     if (!rst_ni) begin
       pilot_wr_q <= '0;
     end else begin
-      pilot_wr_q.we <= column_valid_i && last_column_i;
-      if (column_valid_i && last_column_i) begin
+      pilot_wr_q.we <= column_valid_q && last_column_q;
+      if (column_valid_q && last_column_q) begin
         pilot_wr_q.ctx   <= ctx_i;
-        pilot_wr_q.index <= column_index_i;
-        pilot_wr_q.tone  <= column_tone_i;
+        pilot_wr_q.index <= column_index_q;
+        pilot_wr_q.tone  <= column_tone_q;
         pilot_wr_q.gref  <= folded;
       end
     end
@@ -154,7 +182,8 @@ module dh_est_channel_pilots
   logic           [        QBITS_W-1:0] bit_length;
   logic                                 selecting;
   logic           [          REM_W-1:0] remainder_q;
-  logic           [          REM_W-1:0] trial;
+  logic           [          REM_W-1:0] trial_q;
+  logic                                 trial_phase_q;
 
   // Bit length of Q
   always_comb begin
@@ -179,6 +208,7 @@ module dh_est_channel_pilots
       kbar_q         <= '0;
       inv_q_q        <= '0;
       q_zero_q       <= 1'b0;
+      trial_phase_q  <= 1'b0;
       ctx_q          <= 1'b0;
       packet_q       <= '0;
     end else begin
@@ -222,9 +252,10 @@ module dh_est_channel_pilots
         end
         PILOTS_BITS: begin
           // 2^(b + 17) / Q from its leading bit: the first partial remainder is 2^(b - 1)
-          bits_q      <= bit_length;
-          remainder_q <= REM_W'(1) << (bit_length - 1'b1);
-          inv_q_q     <= '0;
+          bits_q        <= bit_length;
+          remainder_q   <= REM_W'(1) << (bit_length - 1'b1);
+          inv_q_q       <= '0;
+          trial_phase_q <= 1'b0;
           if (q_sum_q == '0) begin
             q_zero_q <= 1'b1;
             state_q  <= PILOTS_PACKET;
@@ -235,12 +266,16 @@ module dh_est_channel_pilots
           end
         end
         PILOTS_INVERSE: begin
-          inv_q_q <= {inv_q_q[INVQ_W-2:0], !trial[REM_W-1]};
-          remainder_q <= (trial[REM_W-1] ? remainder_q : trial) << 1;
-          if (wait_q == '0) begin
-            state_q <= PILOTS_PACKET;
-          end else begin
-            wait_q <= wait_q - 1'b1;
+          // Two cycles a bit: the trial subtraction, then the choice
+          trial_phase_q <= !trial_phase_q;
+          if (trial_phase_q) begin
+            inv_q_q     <= {inv_q_q[INVQ_W-2:0], !trial_q[REM_W-1]};
+            remainder_q <= (trial_q[REM_W-1] ? remainder_q : trial_q) << 1;
+            if (wait_q == '0) begin
+              state_q <= PILOTS_PACKET;
+            end else begin
+              wait_q <= wait_q - 1'b1;
+            end
           end
         end
         PILOTS_PACKET: begin
@@ -267,10 +302,12 @@ module dh_est_channel_pilots
   end
 
   // Inverse step: the remainder stays below 2Q, so one subtraction of REM_W bits decides each bit
-  assign trial = remainder_q - REM_W'(q_sum_q);
+  always_ff @(posedge clk_i) begin
+    trial_q <= remainder_q - REM_W'(q_sum_q);
+  end
 
   // kbar = floor((sum of k_m + floor(N_P / 2)) / N_P), from the finish cycle
-  assign divide_start = (state_q == PILOTS_IDLE) && finish_i && (count_q != '0);
+  assign divide_start  = (state_q == PILOTS_IDLE) && finish_i && (count_q != '0);
   assign kbar_dividend = KBAR_DIVIDEND_W'(tone_sum_q) + KBAR_DIVIDEND_W'(count_q >> 1);
 
   dh_divider #(

@@ -9,7 +9,6 @@ package dh_est_channel_pkg;
   // Level-1 LS terms L (Y_a +- Y_b), the LS sums, and their symmetric pair sums
   parameter int unsigned PRE_W = IQ_W + 2;
   parameter int unsigned PAIR_W = LS_W + 1;
-  parameter int unsigned TAP_PROD_W = PAIR_W + TAP_W;
   // Weighted sum N, before and after the shift by e: |N 2^e| < 2047 N_LTF 2^15
   parameter int unsigned NUM_W = IQ_W + LTF_SHIFT + WSUM_W;
   parameter int unsigned SHIFT_W = 4;
@@ -23,7 +22,7 @@ package dh_est_channel_pkg;
   parameter int unsigned STEP_W = $clog2(STEPS + 1);
   // Cycles from a column's issue to its scaled sum and reciprocal, and on to its H
   parameter int unsigned SMOOTH_LAT = 7;
-  parameter int unsigned SCALE_LAT = 4;
+  parameter int unsigned SCALE_LAT = 5;
   parameter int unsigned COLUMN_LAT = SMOOTH_LAT + SCALE_LAT;
   // Entries of the training lookahead buffer
   parameter int unsigned LOOKAHEAD = 4;

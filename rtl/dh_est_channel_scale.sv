@@ -1,6 +1,7 @@
 // Column of weighted sums times the reciprocal, rounded by 2^-SCALE_SHIFT and saturated to 16 bits.
-// Each part is cut into three 10-bit chunks and the reciprocal into two 9-bit halves, giving six partial
-// products of at most 10 x 10 bits. They are added in pairs of one chunk into three terms, the low
+// The operands are registered first, with a copy of the reciprocal per part. Each part is cut into three
+// 10-bit chunks and the reciprocal into two 9-bit halves, giving six partial products of at most 10 x 10
+// bits. They are added in pairs of one chunk into three terms, the low
 // SCALE_SHIFT bits of the terms are summed with the rounding constant into a carry, and the last stage adds
 // the top bits with that carry and saturates. The pipeline has no control: results follow operands by
 // SCALE_LAT cycles.
@@ -125,13 +126,18 @@ module dh_est_channel_scale
   logic      [N_PARTS-1:0][     IQ_W:0] result;
 
   for (genvar p = 0; p < N_PARTS; p++) begin : g_part
-    logic signed [NUM_W-1:0] operand;
-    assign operand   = (p % 2 == 0) ? num_i[p/2].re : num_i[p/2].im;
+    logic signed [NUM_W-1:0] operand_q;
+    // Each part takes its own copy of the reciprocal, which would otherwise drive every multiplier
+    (* keep *) logic [RECIP_W-1:0] recip_q;
     assign result[p] = saturate(top_sum(term2_q[p], carry_q[p]));
 
     always_ff @(posedge clk_i) begin
+      // Stage 0: operands
+      operand_q    <= (p % 2 == 0) ? num_i[p/2].re : num_i[p/2].im;
+      recip_q      <= recip_i;
+
       // Stage 1: partial products
-      pp_q[p]      <= partials(operand, recip_i);
+      pp_q[p]      <= partials(operand_q, recip_q);
 
       // Stage 2: chunk terms
       term_q[p]    <= terms(pp_q[p]);

@@ -1,7 +1,7 @@
 // Seven-tone window of LS sums and the weighted sum of one column per cycle.
 // A shift finishes the LS sums of the entering tone and moves the window one tone on, taking the new
 // centre's weight constants and the first digit of its reciprocal. Each issued column forms
-// N = sum of u_j S[k + j] from masked symmetric pairs, tap products by nibble and a two-level sum, then
+// N = sum of u_j S[k + j] from masked symmetric pairs and tap products on 10-bit chunks, then
 // scales it by 2^e, while the reciprocal runs beside it. Both leave SMOOTH_LAT cycles after the issue.
 `include "dh_assert.svh"
 
@@ -31,14 +31,15 @@ module dh_est_channel_smooth
 );
 
   localparam int unsigned PAIRS = HALF_TAPS + 1;
-  localparam int unsigned NIBBLE_PROD_W = PAIR_W + 5;
+  // Tap products on 10-bit chunks of the pair sums, so that no stage adds more than about 20 bits
+  localparam int unsigned LO_W = 10;
+  localparam int unsigned HI_W = PAIR_W - LO_W;
+  localparam int unsigned CHUNK_PROD_W = LO_W + TAP_W + 2;
+  localparam int unsigned CHUNK_SUM_W = CHUNK_PROD_W + 2;
+  localparam int unsigned UPPER_W = NUM_W - LO_W;
   // Stages that carry e to the scaling
   localparam int unsigned SHIFT_STAGES = SMOOTH_LAT - 1;
 
-  typedef struct packed {
-    logic signed [TAP_PROD_W-1:0] im;
-    logic signed [TAP_PROD_W-1:0] re;
-  } prod_iq_t;
 
   // Window, tone k + j - HALF_TAPS at index j
   ls_tone_t [WINDOW-1:0] tone_q;
@@ -90,20 +91,33 @@ module dh_est_channel_smooth
     end
   end
 
-  // Column select with the training mask, symmetric pairs, tap products by nibble, their sums
-  typedef struct packed {
-    logic signed [NIBBLE_PROD_W-1:0] im;
-    logic signed [NIBBLE_PROD_W-1:0] re;
-  } nibble_iq_t;
+  // Column select with the training mask, symmetric pairs, tap products by chunk, their sums
+  typedef logic signed [CHUNK_PROD_W-1:0] chunk_prod_t;
+  typedef logic signed [CHUNK_SUM_W-1:0] chunk_sum_t;
 
-  ls_iq_t     [      WINDOW-1:0][  N_ANT-1:0]      select_q;
-  pair_iq_t   [       N_ANT-1:0][  PAIRS-1:0]      pair_q;
-  nibble_iq_t [       N_ANT-1:0][  PAIRS-1:0][1:0] nibble_q;
-  prod_iq_t   [       N_ANT-1:0][  PAIRS-1:0]      prod_q;
-  num_iq_t    [       N_ANT-1:0][        1:0]      half_q;
-  num_iq_t    [       N_ANT-1:0]                   num_q;
-  num_iq_t    [       N_ANT-1:0]                   scaled_q;
-  logic       [SHIFT_STAGES-1:0][SHIFT_W-1:0]      shift_q;
+  // Parts: the real and imaginary part of each antenna
+  localparam int unsigned N_PARTS = 2 * N_ANT;
+
+  ls_iq_t      [      WINDOW-1:0][  N_ANT-1:0]            select_q;
+  pair_iq_t    [       N_ANT-1:0][  PAIRS-1:0]            pair_q;
+  chunk_prod_t [     N_PARTS-1:0][  PAIRS-1:0][      1:0] chunk_prod_q;
+  chunk_sum_t  [     N_PARTS-1:0][        1:0][      1:0] pair_prod_q;
+  chunk_sum_t  [     N_PARTS-1:0][        1:0]            chunk_sum_q;
+  num_iq_t     [       N_ANT-1:0]                         num_q;
+  num_iq_t     [       N_ANT-1:0]                         scaled_q;
+  logic        [SHIFT_STAGES-1:0][SHIFT_W-1:0]            shift_q;
+  // One copy of the taps per antenna, so that no tap bit drives every multiplier
+  (* keep *)logic        [       N_ANT-1:0][        3:0][TAP_W-1:0] taps_copy_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned r = 0; r < N_ANT; r++) begin
+      taps_copy_q[r] <= taps_i;
+    end
+  end
+
+  function automatic logic signed [PAIR_W-1:0] part_of(input pair_iq_t x, input int unsigned part);
+    return (part % 2 == 0) ? x.re : x.im;
+  endfunction
 
   function automatic pair_iq_t pair_sum(input ls_iq_t low, input ls_iq_t high, input logic single);
     pair_iq_t result;
@@ -128,38 +142,49 @@ module dh_est_channel_smooth
       end
     end
 
-    // Stage 2: products with each nibble of the tap
-    for (int unsigned r = 0; r < N_ANT; r++) begin
+    // Stage 2: tap products of the low (unsigned) and high (signed) chunk of every pair
+    for (int unsigned p = 0; p < N_PARTS; p++) begin
       for (int unsigned i = 0; i < PAIRS; i++) begin
-        for (int unsigned n = 0; n < 2; n++) begin
-          logic signed [4:0] nibble;
-          nibble = $signed({1'b0, taps_i[i][4*n+:4]});
-          nibble_q[r][i][n].re <= NIBBLE_PROD_W'(pair_q[r][i].re * nibble);
-          nibble_q[r][i][n].im <= NIBBLE_PROD_W'(pair_q[r][i].im * nibble);
+        logic signed [PAIR_W-1:0] value;
+        logic signed [   TAP_W:0] tap;
+        logic signed [    LO_W:0] low;
+        logic signed [  HI_W-1:0] high;
+        value = part_of(pair_q[p/2][i], p);
+        tap   = $signed({1'b0, taps_copy_q[p/2][i]});
+        low   = $signed({1'b0, value[LO_W-1:0]});
+        high  = value[PAIR_W-1:LO_W];
+        chunk_prod_q[p][i][0] <= CHUNK_PROD_W'(low * tap);
+        chunk_prod_q[p][i][1] <= CHUNK_PROD_W'(high * tap);
+      end
+    end
+
+    // Stage 3: pairs of products, chunk by chunk
+    for (int unsigned p = 0; p < N_PARTS; p++) begin
+      for (int unsigned h = 0; h < 2; h++) begin
+        for (int unsigned c = 0; c < 2; c++) begin
+          pair_prod_q[p][h][c] <= CHUNK_SUM_W'(chunk_prod_q[p][2*h][c])
+              + CHUNK_SUM_W'(chunk_prod_q[p][2*h+1][c]);
         end
       end
     end
 
-    // Stage 3: tap products
-    for (int unsigned r = 0; r < N_ANT; r++) begin
-      for (int unsigned i = 0; i < PAIRS; i++) begin
-        prod_q[r][i].re <= TAP_PROD_W'(nibble_q[r][i][0].re) + (TAP_PROD_W'(nibble_q[r][i][1].re) <<< 4);
-        prod_q[r][i].im <= TAP_PROD_W'(nibble_q[r][i][0].im) + (TAP_PROD_W'(nibble_q[r][i][1].im) <<< 4);
+    // Stage 4: chunk sums
+    for (int unsigned p = 0; p < N_PARTS; p++) begin
+      for (int unsigned c = 0; c < 2; c++) begin
+        chunk_sum_q[p][c] <= pair_prod_q[p][0][c] + pair_prod_q[p][1][c];
       end
     end
 
-    // Stage 4: pairs of products
-    for (int unsigned r = 0; r < N_ANT; r++) begin
-      for (int unsigned h = 0; h < 2; h++) begin
-        half_q[r][h].re <= NUM_W'(prod_q[r][2*h].re) + NUM_W'(prod_q[r][2*h+1].re);
-        half_q[r][h].im <= NUM_W'(prod_q[r][2*h].im) + NUM_W'(prod_q[r][2*h+1].im);
+    // Stage 5: N = high 2^LO_W + low, the low chunk's own bits passed through
+    for (int unsigned p = 0; p < N_PARTS; p++) begin
+      logic signed [NUM_W-1:0] sum;
+      sum[LO_W-1:0]     = chunk_sum_q[p][0][LO_W-1:0];
+      sum[NUM_W-1:LO_W] = UPPER_W'(chunk_sum_q[p][1]) + UPPER_W'(chunk_sum_q[p][0] >>> LO_W);
+      if (p % 2 == 0) begin
+        num_q[p/2].re <= sum;
+      end else begin
+        num_q[p/2].im <= sum;
       end
-    end
-
-    // Stage 5: weighted sum
-    for (int unsigned r = 0; r < N_ANT; r++) begin
-      num_q[r].re <= half_q[r][0].re + half_q[r][1].re;
-      num_q[r].im <= half_q[r][0].im + half_q[r][1].im;
     end
 
     // Stage 6: scale by 2^e, which cannot overflow because D 2^e < 2^11
