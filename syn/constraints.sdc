@@ -1,4 +1,4 @@
-# Timing constraints of the detector and of each unit laid out alone (ASAP7 libraries count in picoseconds)
+# Timing constraints of the detector, the channel estimator and each unit laid out alone (ASAP7 libraries count in picoseconds)
 set clock_port clk_i
 set reset_port rst_ni
 set clock_period 1667
@@ -46,7 +46,8 @@ set logic_ports {}
 set credit_ports {}
 set allocation_ports {}
 switch -glob -- $design {
-  dh_mimo_top {
+  dh_mimo_top -
+  dh_est_top {
     set chip_ports *
   }
   dh_small_units {
