@@ -141,39 +141,31 @@ module dh_est_cordic
     assign vectoring = '0;
   end
 
-  // Iterations. Both directions are summed at once and the direction only selects, to keep the
-  // direction bit's fan-out off the carry chains.
+  // Iterations
   for (genvar i = 0; i < CORDIC_ITER; i++) begin : g_iter
     localparam logic [ANGLE_W-1:0] ATAN = cordic_atan(i);
 
-    logic counter_clockwise;
+    logic   counter_clockwise;
     coord_t x_shift;
     coord_t y_shift;
-    coord_t x_ccw;
-    coord_t x_cw;
-    coord_t y_ccw;
-    coord_t y_cw;
-    logic [ANGLE_W-1:0] z_ccw;
-    logic [ANGLE_W-1:0] z_cw;
 
     // Vectoring drives y to zero, rotation drives z to zero
     assign counter_clockwise = vectoring[i] ? y_q[i][OUT_W-1] : !z_q[i][ANGLE_W-1];
-
     assign x_shift = x_q[i] >>> i;
     assign y_shift = y_q[i] >>> i;
-    assign x_ccw = x_q[i] - y_shift;
-    assign x_cw = x_q[i] + y_shift;
-    assign y_ccw = y_q[i] + x_shift;
-    assign y_cw = y_q[i] - x_shift;
-    assign z_ccw = z_q[i] - ATAN;
-    assign z_cw = z_q[i] + ATAN;
 
     always_ff @(posedge clk_i) begin
       if (valid_q[i]) begin
         tag_q[i+1] <= tag_q[i];
-        x_q[i+1]   <= counter_clockwise ? x_ccw : x_cw;
-        y_q[i+1]   <= counter_clockwise ? y_ccw : y_cw;
-        z_q[i+1]   <= counter_clockwise ? z_ccw : z_cw;
+        if (counter_clockwise) begin
+          x_q[i+1] <= x_q[i] - y_shift;
+          y_q[i+1] <= y_q[i] + x_shift;
+          z_q[i+1] <= z_q[i] - ATAN;
+        end else begin
+          x_q[i+1] <= x_q[i] + y_shift;
+          y_q[i+1] <= y_q[i] - x_shift;
+          z_q[i+1] <= z_q[i] + ATAN;
+        end
       end
     end
   end
