@@ -556,7 +556,8 @@ class Runner:
         bad = [line for line in body.splitlines() if FAIL_LINE.search(line)]
         if bad:
             problems.append(f"error line: {bad[0].strip()[:160]}")
-        detail = f"({elapsed:.1f} s)" if not problems else f"({'; '.join(problems)}; log {log.relative_to(ROOT)})"
+        shown = log.relative_to(ROOT) if log.is_relative_to(ROOT) else log
+        detail = f"({elapsed:.1f} s)" if not problems else f"({'; '.join(problems)}; log {shown})"
         self.report(label, not problems, detail)
 
     def main(self):
