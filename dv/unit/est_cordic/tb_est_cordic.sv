@@ -107,6 +107,11 @@ module tb_est_cordic;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Reset low at the previous edge as well
+  logic reset_held;
+  initial reset_held = 1'b0;
+  always @(posedge clk) reset_held <= !rst_n;
+
   // Operand helpers
   function automatic longint rand_signed(int unsigned width);
     longint value;
@@ -306,7 +311,8 @@ module tb_est_cordic;
       if (wide_out_valid) begin
         check_out(1, 64'(wide_out_x), 64'(wide_out_y), int'(wide_out_angle), int'(wide_out_tag));
       end
-    end else if (narrow_out_valid || wide_out_valid) begin
+    end else if (reset_held && (narrow_out_valid || wide_out_valid)) begin
+      // From a random start the reset acts at its first edge, so this holds from the second edge of a reset
       $error("result valid in reset");
       errors++;
     end
