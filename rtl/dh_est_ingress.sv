@@ -2,14 +2,13 @@
 // An accepted beat is registered with its tone check and tone map entry, and the packet rules run on that
 // register a cycle later: a symbol is classified at its first beat and settled at its TLAST beat. TREADY and
 // the context take are decided at the port from flops and the beat's flags, looking through the registered
-// beat, so no rule sits between the FFT pins and a flop. The noise power of training symbols is summed in
-// carry-save form, and a packet's training group is queued once its sum is resolved.
+// beat, so no rule sits between the FFT pins and a flop. A packet's training group is queued once the sum
+// of its noise power is out of the noise pipeline.
 `include "dh_assert.svh"
 
 module dh_est_ingress
   import dh_pkg::TONE_W;
   import dh_pkg::TAG_W;
-  import dh_pkg::IQ_W;
   import dh_est_pkg::*;
 (
     input logic clk_i,
@@ -74,12 +73,6 @@ module dh_est_ingress
   localparam int unsigned TRAIN_DEPTH = N_CTX;
   localparam int unsigned TRAIN_PTR_W = $clog2(TRAIN_DEPTH);
   localparam int unsigned TRAIN_FILL_W = $clog2(TRAIN_DEPTH + 1);
-  // Noise power: samples, partial products, squares, then a carry-save sum resolved in three chunks
-  localparam int unsigned SQ_W = 2 * IQ_W;
-  localparam int unsigned HALF_W = IQ_W / 2;
-  localparam int unsigned NZ_DEPTH = 2;
-  localparam int unsigned CSA_IN = 2 * N_ANT + 2;
-  localparam int unsigned CHUNK_W = NSUM_W / 3;
 
   if (N_TONES < 2) begin : g_tones_check
     $error("dh_est_ingress takes a one-beat symbol for malformed and needs N_TONES of 2 or more");
@@ -105,65 +98,6 @@ module dh_est_ingress
 
   typedef logic [N_LTF-1:0][SLOT_IDX_W-1:0] train_slots_t;
 
-  // Partial products of x^2 with x = 2^8 h + l, h signed and l unsigned
-  typedef struct packed {
-    logic [IQ_W-1:0]      high;
-    logic signed [IQ_W:0] middle;
-    logic [IQ_W-1:0]      low;
-  } partial_t;
-
-  function automatic partial_t partials(input logic signed [IQ_W-1:0] x);
-    partial_t p;
-    p.high = IQ_W'($signed(x[IQ_W-1:HALF_W]) * $signed(x[IQ_W-1:HALF_W]));
-    p.middle = (IQ_W + 1)'($signed(x[IQ_W-1:HALF_W]) * $signed({1'b0, x[HALF_W-1:0]}));
-    p.low = IQ_W'(x[HALF_W-1:0] * x[HALF_W-1:0]);
-    return p;
-  endfunction
-
-  // x^2 = 2^16 h^2 + 2^9 h l + l^2. The sum is never negative and below 2^31, so it is formed modulo
-  // 2^32 with the middle term sign-extended.
-  function automatic logic [SQ_W-1:0] square_of(input partial_t p);
-    return {p.high, {IQ_W{1'b0}}} +
-        {{(SQ_W - IQ_W - HALF_W - 2) {p.middle[IQ_W]}}, p.middle, {(HALF_W + 1) {1'b0}}} +
-        {{IQ_W{1'b0}}, p.low};
-  endfunction
-
-  // Carry-save reduction of the terms to a sum and a carry vector, modulo 2^NSUM_W, in rounds of 3:2
-  // compressors. The number of terms in each round follows from CSA_IN alone.
-  function automatic logic [1:0][NSUM_W-1:0] compress(input logic [CSA_IN-1:0][NSUM_W-1:0] terms);
-    logic [CSA_IN-1:0][NSUM_W-1:0] level;
-    logic [CSA_IN-1:0][NSUM_W-1:0] next;
-    logic [NSUM_W-1:0] a;
-    logic [NSUM_W-1:0] b;
-    logic [NSUM_W-1:0] c;
-    int unsigned count;
-    int unsigned groups;
-    level = terms;
-    count = CSA_IN;
-    for (int unsigned round = 0; round < CSA_IN; round++) begin
-      if (count > 2) begin
-        groups = count / 3;
-        next   = '0;
-        for (int unsigned g = 0; g < CSA_IN / 3; g++) begin
-          if (g < groups) begin
-            a = level[3*g];
-            b = level[3*g+1];
-            c = level[3*g+2];
-            next[2*g] = a ^ b ^ c;
-            next[2*g+1] = ((a & b) | (a & c) | (b & c)) << 1;
-          end
-        end
-        for (int unsigned r = 0; r < 2; r++) begin
-          if (3 * groups + r < count) begin
-            next[2*groups+r] = level[3*groups+r];
-          end
-        end
-        level = next;
-        count = 2 * groups + count % 3;
-      end
-    end
-    return {level[1], level[0]};
-  endfunction
 
   function automatic logic [DATA_PTR_W-1:0] data_ptr_next(input logic [DATA_PTR_W-1:0] ptr);
     return (ptr == DATA_PTR_W'(DATA_DEPTH - 1)) ? '0 : ptr + 1'b1;
@@ -723,118 +657,25 @@ module dh_est_ingress
   // packet rules off the mask flops
   assign slot_release_o = (release_pkt_q ? release_mask_q : '0) | (release_one_q ? release_slot_q : '0);
 
-  // Noise power pipeline
-  logic     [NZ_DEPTH-1:0]                       nz_add_q;
-  logic     [NZ_DEPTH-1:0]                       nz_first_q;
-  logic     [NZ_DEPTH-1:0]                       nz_last_q;
-  partial_t [   N_ANT-1:0][       1:0]           partial_q;
-  logic     [   N_ANT-1:0][       1:0][SQ_W-1:0] square_q;
-  logic                                          noise_beat;
-  logic     [  CSA_IN-1:0][NSUM_W-1:0]           csa_in;
-  logic     [         1:0][NSUM_W-1:0]           csa_out;
-  logic     [  NSUM_W-1:0]                       acc_sum_q;
-  logic     [  NSUM_W-1:0]                       acc_carry_q;
-  logic     [  NCNT_W-1:0]                       acc_count_q;
-  logic                                          acc_last_q;
-  logic                                          term_add;
-  logic                                          term_first;
+  // Noise power of the training symbols
+  logic              noise_beat;
+  logic              noise_valid;
+  logic [NSUM_W-1:0] noise_sum;
+  logic [NCNT_W-1:0] noise_count;
 
   assign noise_beat = beat && (mode_now == SYM_TRAIN) && beat_info_q.noise;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      nz_add_q   <= '0;
-      nz_first_q <= '0;
-      nz_last_q  <= '0;
-    end else begin
-      nz_add_q   <= {nz_add_q[NZ_DEPTH-2:0], noise_beat};
-      nz_first_q <= {nz_first_q[NZ_DEPTH-2:0], nz_first};
-      nz_last_q  <= {nz_last_q[NZ_DEPTH-2:0], nz_last};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    // The multipliers only toggle on beats of noise tones
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      if (noise_beat) begin
-        partial_q[a][0] <= partials(beat_samples_q[a].re);
-        partial_q[a][1] <= partials(beat_samples_q[a].im);
-      end
-      if (nz_add_q[0]) begin
-        square_q[a][0] <= square_of(partial_q[a][0]);
-        square_q[a][1] <= square_of(partial_q[a][1]);
-      end
-    end
-  end
-
-  assign term_add   = nz_add_q[NZ_DEPTH-1];
-  assign term_first = nz_first_q[NZ_DEPTH-1];
-
-  // The squares join the running sum in carry-save form, so no carry runs the width of the sum in a cycle.
-  // The first term of a packet drops the previous sum.
-  always_comb begin
-    csa_in = '0;
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      if (term_add) begin
-        csa_in[2*a]   = NSUM_W'(square_q[a][0]);
-        csa_in[2*a+1] = NSUM_W'(square_q[a][1]);
-      end
-    end
-    if (!term_first) begin
-      csa_in[CSA_IN-2] = acc_sum_q;
-      csa_in[CSA_IN-1] = acc_carry_q;
-    end
-  end
-
-  assign csa_out = compress(csa_in);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acc_sum_q   <= '0;
-      acc_carry_q <= '0;
-      acc_count_q <= '0;
-      acc_last_q  <= 1'b0;
-    end else begin
-      acc_sum_q   <= csa_out[0];
-      acc_carry_q <= csa_out[1];
-      acc_count_q <= (term_first ? '0 : acc_count_q) + NCNT_W'(term_add);
-      acc_last_q  <= nz_last_q[NZ_DEPTH-1];
-    end
-  end
-
-  // Carry-propagate add of the final sum, a third of the width per cycle
-  logic [        1:0]              resolve_valid_q;
-  logic [ NCNT_W-1:0]              resolve_count_q;
-  logic [        1:0][CHUNK_W-1:0] resolve_sum_q;
-  logic [        1:0][CHUNK_W-1:0] resolve_carry_q;
-  logic [  CHUNK_W:0]              resolve_low_q;
-  logic [  CHUNK_W:0]              resolve_mid_q;
-  logic [CHUNK_W-1:0]              resolve_low_keep_q;
-  logic [CHUNK_W-1:0]              resolve_high;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      resolve_valid_q <= '0;
-    end else begin
-      resolve_valid_q <= {resolve_valid_q[0], acc_last_q};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (acc_last_q) begin
-      resolve_low_q   <= (CHUNK_W + 1)'(acc_sum_q[CHUNK_W-1:0]) + (CHUNK_W + 1)'(acc_carry_q[CHUNK_W-1:0]);
-      resolve_sum_q <= acc_sum_q[NSUM_W-1:CHUNK_W];
-      resolve_carry_q <= acc_carry_q[NSUM_W-1:CHUNK_W];
-      resolve_count_q <= acc_count_q;
-    end
-    if (resolve_valid_q[0]) begin
-      resolve_mid_q <= (CHUNK_W + 1)'(resolve_sum_q[0]) + (CHUNK_W + 1)'(resolve_carry_q[0]) +
-          (CHUNK_W + 1)'(resolve_low_q[CHUNK_W]);
-      resolve_low_keep_q <= resolve_low_q[CHUNK_W-1:0];
-    end
-  end
-
-  assign resolve_high = resolve_sum_q[1] + resolve_carry_q[1] + CHUNK_W'(resolve_mid_q[CHUNK_W]);
+  dh_est_ingress_noise u_noise (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .beat_i   (noise_beat),
+      .first_i  (nz_first),
+      .last_i   (nz_last),
+      .samples_i(beat_samples_q),
+      .valid_o  (noise_valid),
+      .sum_o    (noise_sum),
+      .count_o  (noise_count)
+  );
 
   // Training group of the packet whose training just completed
   train_slots_t       group_slots_q;
@@ -854,8 +695,8 @@ module dh_est_ingress
   always_comb begin
     group_desc.slots       = group_slots_q;
     group_desc.ctx         = group_ctx_q;
-    group_desc.noise_sum   = {resolve_high, resolve_mid_q[CHUNK_W-1:0], resolve_low_keep_q};
-    group_desc.noise_count = resolve_count_q;
+    group_desc.noise_sum   = noise_sum;
+    group_desc.noise_count = noise_count;
   end
 
   // Training queue
@@ -866,7 +707,7 @@ module dh_est_ingress
   logic                                  train_push;
   logic                                  train_pop;
 
-  assign train_push = resolve_valid_q[1];
+  assign train_push = noise_valid;
   assign train_pop  = train_valid_o && train_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -3,6 +3,7 @@ rtl/dh_est_reg_pkg.sv
 rtl/dh_est_channel_pkg.sv
 rtl/dh_est_cordic.sv
 rtl/dh_est_regs.sv
+rtl/dh_est_ingress_noise.sv
 rtl/dh_est_ingress.sv
 rtl/dh_est_slots.sv
 rtl/dh_est_channel_tmap.sv
