@@ -20,7 +20,7 @@ module dh_est_ingress_noise
     input logic            last_i,
     input dh_est_samples_t samples_i,
 
-    // Sum and count, valid for one cycle four cycles after the packet's last beat
+    // Sum and count, valid for one cycle, five cycles after last_i
     output logic              valid_o,
     output logic [NSUM_W-1:0] sum_o,
     output logic [NCNT_W-1:0] count_o
