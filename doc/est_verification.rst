@@ -38,6 +38,8 @@ The unit bench ``dv/unit/est_cmodel`` runs the model's self-test in every build.
 - the range of every reciprocal of the smoothing weights;
 - smoothing of a constant channel through the whole model, which must return the channel on every data tone
   for three tap settings;
+- the noise variance of a flat noise floor, and kbar, Q, b and invQ of the 802.11ax 996-tone pilots, worked
+  by hand;
 - the phase loop on a noise-free flat channel with a 10 degree carrier ramp and a slope that grows by 0.02
   degrees a tone each symbol (scaled to 1,024 tones), which it must follow within 0.5 degrees and 0.01 degrees
   a tone over 60 symbols.

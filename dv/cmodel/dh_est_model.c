@@ -1444,6 +1444,67 @@ static void st_phase_loop(int verbose) {
   dh_est_model_reset();
 }
 
+/* Noise variance of a flat noise floor, and the pilot constants of the 802.11ax 996-tone pilots, by hand */
+static void st_noise_and_pilots(int verbose) {
+  static const int ax[8] = {24, 92, 158, 226, 266, 334, 400, 468};
+  uint32_t rdata;
+  int k;
+  int n;
+  int r;
+  int p;
+  const dh_est_packet_info_t *info;
+  dh_est_model_reset();
+  dh_est_model_apb(1, DH_EST_REG_TMAP_INDEX, 0, &rdata);
+  for (k = 0; k < N_TONES; k++) {
+    int kind = k % 4 == 0 ? DH_EST_KIND_NULL : DH_EST_KIND_DATA;
+    if (N_TONES == 1024) {
+      for (p = 0; p < 8; p++) {
+        if (k == 512 - ax[p] || k == 512 + ax[p]) {
+          kind = DH_EST_KIND_PILOT;
+        }
+      }
+    }
+    dh_est_model_apb(1, DH_EST_REG_TMAP_DATA,
+                     (uint32_t)DH_EST_TMAP_ENTRY(kind, kind ? DH_EST_TRAIN_PLUS : DH_EST_TRAIN_NONE, kind == 0),
+                     &rdata);
+  }
+
+  /* Noise tones carry (100, -30) on every antenna: |Y|^2 = 10900 at 2^-24, so 10.64 at 2^-14 rounds to 11 */
+  for (n = 0; n < N_LTF; n++) {
+    for (k = 0; k < N_TONES; k++) {
+      dh_est_cplx_t y[N_ANT];
+      for (r = 0; r < N_ANT; r++) {
+        y[r].re = tmap_noise(k) ? 100 : 1000;
+        y[r].im = tmap_noise(k) ? -30 : 0;
+      }
+      dh_est_model_fft_beat(y, (uint32_t)k | DH_EST_FFT_TRAIN | (n == 0 && k == 0 ? DH_EST_FFT_FIRST : 0),
+                            k == N_TONES - 1);
+    }
+  }
+  info = dh_est_model_packet_info(0);
+  st_check(verbose, "noise set", info != NULL, 1);
+  if (!info) {
+    return;
+  }
+  {
+    int64_t noise_tones = 0;
+    for (k = 0; k < N_TONES; k++) {
+      noise_tones += tmap_noise(k);
+    }
+    st_check(verbose, "noise count", info->noise_count, N_LTF * noise_tones);
+  }
+  st_check(verbose, "noise variance", info->nvar, 11);
+  if (N_TONES == 1024) {
+    /* Sum of the tones 16 x 512, Q = 2 (24^2 + 92^2 + ... + 468^2) = 1292832, b = 21, floor(2^38 / Q) */
+    st_check(verbose, "pilots", info->n_pilots, 16);
+    st_check(verbose, "kbar", info->kbar, 512);
+    st_check(verbose, "Q", info->q, 1292832);
+    st_check(verbose, "b", info->q_bits, 21);
+    st_check(verbose, "invQ", info->inv_q, 212616);
+  }
+  dh_est_model_reset();
+}
+
 int dh_est_model_self_test(int verbose) {
   st_failures = 0;
   st_cordic(verbose);
@@ -1452,5 +1513,6 @@ int dh_est_model_self_test(int verbose) {
   st_recip(verbose);
   st_smoothing(verbose);
   st_phase_loop(verbose);
+  st_noise_and_pilots(verbose);
   return st_failures;
 }
