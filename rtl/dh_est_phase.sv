@@ -143,7 +143,8 @@ module dh_est_phase
   logic [PILOT_CNT_W-1:0] n_pilots;
   logic [KBAR_W-1:0] sym_kbar_q;
   logic sym_q_zero_q;
-  logic [INVQ_W-1:0] sym_inv_q_q;
+  // invQ for each of the six slice multipliers, kept apart by synthesis so that none drives them all
+  (* keep *) logic [2:0][INVQ_W-1:0] sym_inv_q_q;
   logic [QBITS_W-1:0] sym_q_bits_q;
   logic slope_en_q;
   logic [MAX_PILOTS-1:0] pilot_signs_q;
@@ -178,7 +179,8 @@ module dh_est_phase
   norm_t r1_re_q;
   norm_t r1_im_q;
   logic r1_minus_q;
-  dk_t r1_dk_q;
+  (* keep *) dk_t r1_dk_q;
+  (* keep *) dk_t r1_dk_hi_q;
   logic r2_valid_q;
   logic [PILOT_IDX_W-1:0] r2_index_q;
   pilot_t r2_re_q;
@@ -229,7 +231,8 @@ module dh_est_phase
   // Slope estimate
   logic t1_valid_q;
   logic signed [ANGLE_W-1:0] t1_theta_q;
-  dk_t t1_dk_q;
+  (* keep *) dk_t t1_dk_q;
+  (* keep *) dk_t t1_dk_hi_q;
   logic t2_valid_q;
   half_prod_t t2_lo_q;
   logic signed [TERM_W-HALF_W-1:0] t2_hi_q;
@@ -444,7 +447,7 @@ module dh_est_phase
       sym_n_pilots_q   <= n_pilots_q[front_ctx_q];
       sym_kbar_q       <= kbar_q[front_ctx_q];
       sym_q_zero_q     <= q_zero_q[front_ctx_q];
-      sym_inv_q_q      <= inv_q_q[front_ctx_q];
+      sym_inv_q_q      <= {3{inv_q_q[front_ctx_q]}};
       sym_q_bits_q     <= q_bits_q[front_ctx_q];
       slope_en_q       <= ctx_cfg_i[front_ctx_q].slope_en;
       pilot_signs_q    <= ctx_cfg_i[front_ctx_q].pilot_signs;
@@ -487,6 +490,7 @@ module dh_est_phase
       r1_im_q    <= NORM_W'(corr_im >>> norm_shift);
       r1_minus_q <= polarity_minus ^ pilot_signs_q[sign_index_q];
       r1_dk_q    <= corr_dk;
+      r1_dk_hi_q <= corr_dk;
     end
     if (r1_valid_q) begin
       r2_index_q   <= r1_index_q;
@@ -494,7 +498,7 @@ module dh_est_phase
       r2_im_q      <= r1_minus_q ? -PILOT_W'(r1_im_q) : PILOT_W'(r1_im_q);
       r2_dk_q      <= r1_dk_q;
       r2_beta_lo_q <= $signed({1'b0, slope_pred_q[HALF_W-1:0]}) * r1_dk_q;
-      r2_beta_hi_q <= HALF_W'($signed({1'b0, slope_pred_q[ANGLE_W-1:HALF_W]}) * r1_dk_q);
+      r2_beta_hi_q <= HALF_W'($signed({1'b0, slope_pred_q[ANGLE_W-1:HALF_W]}) * r1_dk_hi_q);
     end
     if (r2_valid_q) begin
       r3_index_q <= r2_index_q;
@@ -656,10 +660,11 @@ module dh_est_phase
     if (state_q == ST_SLOPE && theta_count_q != n_pilots) begin
       t1_theta_q <= pilot_zero_q[0] ? '0 : pilot_angle_q[0] - common_q;
       t1_dk_q    <= pilot_dk_q[0];
+      t1_dk_hi_q <= pilot_dk_q[0];
     end
     if (t1_valid_q) begin
       t2_lo_q <= $signed({1'b0, t1_theta_q[HALF_W-1:0]}) * t1_dk_q;
-      t2_hi_q <= $signed(t1_theta_q[ANGLE_W-1:HALF_W]) * t1_dk_q;
+      t2_hi_q <= $signed(t1_theta_q[ANGLE_W-1:HALF_W]) * t1_dk_hi_q;
     end
     if (t2_valid_q) begin
       t3_term_q <= (TERM_W'(t2_hi_q) <<< HALF_W) + TERM_W'(t2_lo_q);
@@ -697,8 +702,8 @@ module dh_est_phase
         end else begin
           chunk = $signed({1'b0, t_sum[c*CHUNK_W+:CHUNK_W]});
         end
-        g1_slice_q[c][0] <= chunk * $signed({1'b0, sym_inv_q_q[INVQ_LO_W-1:0]});
-        g1_slice_q[c][1] <= chunk * $signed({1'b0, sym_inv_q_q[INVQ_W-1:INVQ_LO_W]});
+        g1_slice_q[c][0] <= chunk * $signed({1'b0, sym_inv_q_q[c][INVQ_LO_W-1:0]});
+        g1_slice_q[c][1] <= chunk * $signed({1'b0, sym_inv_q_q[c][INVQ_W-1:INVQ_LO_W]});
       end
     end
     if (gain_pipe_q[0]) begin

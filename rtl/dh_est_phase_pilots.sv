@@ -55,7 +55,7 @@ module dh_est_phase_pilots
   localparam int unsigned PROD_W = GREF_W + IQ_W - SAMPLE_LO_W + 1;
   localparam int unsigned PART_W = PROD_W + 1;
   localparam int unsigned HALF_SUM_W = PART_W + ANT_W;
-  localparam int unsigned CORR_LAT = 3 + ANT_W;
+  localparam int unsigned CORR_LAT = 4 + ANT_W;
   localparam int unsigned NORM_BITS = 22;
   localparam int unsigned TABLE_DEPTH = N_CTX * MAX_PILOTS;
   localparam int unsigned TABLE_AW = $clog2(TABLE_DEPTH);
@@ -63,6 +63,8 @@ module dh_est_phase_pilots
   localparam int unsigned REM_STEPS = SYMBOL_W + 1;
   localparam int unsigned REM_COUNT_W = $clog2(REM_STEPS + 1);
   localparam int unsigned POLARITY_W = 7;
+  // The remainder never reaches 127; the table is padded to a power of two so every index is in range
+  localparam logic [2**POLARITY_W-1:0] POLARITY_BITS = {1'b0, POLARITY_TABLE};
 
   typedef logic signed [GREF_W-1:0] gref_t;
   typedef logic signed [PROD_W-1:0] prod_t;
@@ -85,66 +87,71 @@ module dh_est_phase_pilots
   } state_e;
 
   // Symbol
-  state_e                                          state_q;
-  logic         [ SLOT_IDX_W-1:0]                  slot_q;
-  logic                                            ctx_q;
-  logic         [PILOT_CNT_W-1:0]                  n_pilots_q;
-  logic         [     KBAR_W-1:0]                  kbar_q;
-  logic                                            polarity_en_q;
-  logic                                            rotate_en_q;
-  logic         [PILOT_CNT_W-1:0]                  read_count_q;
-  logic         [PILOT_CNT_W-1:0]                  corr_count_q;
+  state_e                                                                   state_q;
+  logic         [ SLOT_IDX_W-1:0]                                           slot_q;
+  logic                                                                     ctx_q;
+  logic         [PILOT_CNT_W-1:0]                                           n_pilots_q;
+  logic         [     KBAR_W-1:0]                                           kbar_q;
+  logic                                                                     polarity_en_q;
+  logic                                                                     rotate_en_q;
+  logic         [PILOT_CNT_W-1:0]                                           read_count_q;
+  logic         [PILOT_CNT_W-1:0]                                           corr_count_q;
 
   // Remainders n mod N_P and (n + z) mod 127, one dividend bit per cycle
-  logic         [  REM_STEPS-1:0]                  rem_symbol_q;
-  logic         [  REM_STEPS-1:0]                  rem_offset_q;
-  logic         [PILOT_CNT_W-1:0]                  rem_pilot_q;
-  logic         [ POLARITY_W-1:0]                  rem_polarity_q;
-  logic         [  PILOT_CNT_W:0]                  rem_pilot_next;
-  logic         [   POLARITY_W:0]                  rem_polarity_next;
-  logic         [REM_COUNT_W-1:0]                  rem_steps_q;
-  logic                                            rem_done;
+  logic         [  REM_STEPS-1:0]                                           rem_symbol_q;
+  logic         [  REM_STEPS-1:0]                                           rem_offset_q;
+  logic         [PILOT_CNT_W-1:0]                                           rem_pilot_q;
+  logic         [ POLARITY_W-1:0]                                           rem_polarity_q;
+  logic         [  PILOT_CNT_W:0]                                           rem_pilot_next;
+  logic         [   POLARITY_W:0]                                           rem_polarity_next;
+  logic         [REM_COUNT_W-1:0]                                           rem_steps_q;
+  logic                                                                     rem_done;
 
   // Slot and table reads
-  logic         [SLOT_RD_LAT-1:0]                  rd_pipe_q;
-  logic         [SLOT_RD_LAT-1:0][PILOT_IDX_W-1:0] rd_pipe_index_q;
-  logic                                            table_re;
-  logic         [   TABLE_AW-1:0]                  table_raddr;
-  logic         [   TABLE_AW-1:0]                  table_waddr;
-  pilot_entry_t                                    table_wdata;
-  pilot_entry_t                                    table_rdata;
-  pilot_entry_t                                    table_q;
-  dk_t                                             table_dk_q;
-  logic                                            arrive;
-  logic         [PILOT_IDX_W-1:0]                  arrive_index;
+  logic         [SLOT_RD_LAT-1:0]                                           rd_pipe_q;
+  logic         [SLOT_RD_LAT-1:0][PILOT_IDX_W-1:0]                          rd_pipe_index_q;
+  logic                                                                     table_re;
+  logic         [   TABLE_AW-1:0]                                           table_raddr;
+  logic         [   TABLE_AW-1:0]                                           table_waddr;
+  pilot_entry_t                                                             table_wdata;
+  pilot_entry_t                                                             table_rdata;
+  pilot_entry_t                                                             table_q;
+  dk_t                                                                      table_dk_q;
+  logic                                                                     arrive;
+  logic         [PILOT_IDX_W-1:0]                                           arrive_index;
 
   // Correlation pipeline
-  logic         [   CORR_LAT-1:0]                  corr_pipe_q;
-  logic         [   CORR_LAT-1:0][PILOT_IDX_W-1:0] corr_index_q;
-  prod_t        [      N_ANT-1:0][            3:0] prod_hi_q;
-  prod_t        [      N_ANT-1:0][            3:0] prod_lo_q;
-  dk_t                                             p1_dk_q;
-  part_t        [      N_ANT-1:0][            1:0] part_re_q;
-  part_t        [      N_ANT-1:0][            1:0] part_im_q;
-  logic                                            corr_valid;
-  logic         [PILOT_IDX_W-1:0]                  corr_index;
-  corr_t                                           corr_re;
-  corr_t                                           corr_re_join_q;
-  corr_t                                           corr_im_join_q;
-  corr_t                                           corr_im;
-  logic                                            mag_valid_q;
-  logic         [     CORR_W-1:0]                  mag_q;
-  logic         [     CORR_W-1:0]                  mag_or_q;
-  logic         [    SHIFT_W-1:0]                  mag_bits;
+  logic         [   CORR_LAT-1:0]                                           corr_pipe_q;
+  logic         [   CORR_LAT-1:0][PILOT_IDX_W-1:0]                          corr_index_q;
+  // Each half multiplier reads its own copy of its operands, kept apart by synthesis, so that no register
+  // drives several multipliers' partial products
+  (* keep *)logic         [      N_ANT-1:0][            3:0][1:0][        GREF_W-1:0] op_gref_q;
+  (* keep *)logic         [      N_ANT-1:0][            3:0][1:0][IQ_W-SAMPLE_LO_W:0] op_sample_q;
+  dk_t                                                                      op_dk_q;
+  prod_t        [      N_ANT-1:0][            3:0]                          prod_hi_q;
+  prod_t        [      N_ANT-1:0][            3:0]                          prod_lo_q;
+  dk_t                                                                      p1_dk_q;
+  part_t        [      N_ANT-1:0][            1:0]                          part_re_q;
+  part_t        [      N_ANT-1:0][            1:0]                          part_im_q;
+  logic                                                                     corr_valid;
+  logic         [PILOT_IDX_W-1:0]                                           corr_index;
+  corr_t                                                                    corr_re;
+  corr_t                                                                    corr_re_join_q;
+  corr_t                                                                    corr_im_join_q;
+  corr_t                                                                    corr_im;
+  logic                                                                     mag_valid_q;
+  logic         [     CORR_W-1:0]                                           mag_q;
+  logic         [     CORR_W-1:0]                                           mag_or_q;
+  logic         [    SHIFT_W-1:0]                                           mag_bits;
 
   // Results
-  corr_t        [ MAX_PILOTS-1:0]                  corr_re_q;
-  corr_t        [ MAX_PILOTS-1:0]                  corr_im_q;
-  dk_t          [ MAX_PILOTS-1:0]                  dk_q;
-  logic         [    SHIFT_W-1:0]                  norm_shift_q;
-  logic                                            polarity_minus_q;
-  logic         [PILOT_IDX_W-1:0]                  sign_start_q;
-  logic                                            finish;
+  corr_t        [ MAX_PILOTS-1:0]                                           corr_re_q;
+  corr_t        [ MAX_PILOTS-1:0]                                           corr_im_q;
+  dk_t          [ MAX_PILOTS-1:0]                                           dk_q;
+  logic         [    SHIFT_W-1:0]                                           norm_shift_q;
+  logic                                                                     polarity_minus_q;
+  logic         [PILOT_IDX_W-1:0]                                           sign_start_q;
+  logic                                                                     finish;
 
   assign idle_o = (state_q == ST_IDLE);
   assign finish = (state_q == ST_COLLECT) && (corr_count_q == n_pilots_q) && rem_done;
@@ -290,26 +297,36 @@ module dh_est_phase_pilots
 
   always_ff @(posedge clk_i) begin
     if (arrive) begin
-      p1_dk_q <= table_dk_q;
+      op_dk_q <= table_dk_q;
       for (int r = 0; r < N_ANT; r++) begin
         for (int k = 0; k < 4; k++) begin
-          logic signed [IQ_W-1:0] sample;
-          gref_t gref;
+          logic [IQ_W-1:0] sample;
           sample = (k == 0 || k == 3) ? rd_data_i.samples[r].re : rd_data_i.samples[r].im;
-          gref   = gref_t'(table_q.gref[r][(k==1||k==3)?1 : 0]);
-          prod_hi_q[r][k] <= gref * $signed(sample[IQ_W-1:SAMPLE_LO_W]);
-          prod_lo_q[r][k] <= gref * $signed({1'b0, sample[SAMPLE_LO_W-1:0]});
+          for (int h = 0; h < 2; h++) begin
+            op_gref_q[r][k][h] <= table_q.gref[r][(k==1||k==3)?1 : 0];
+          end
+          op_sample_q[r][k][1] <= {sample[IQ_W-1], sample[IQ_W-1:SAMPLE_LO_W]};
+          op_sample_q[r][k][0] <= {1'b0, sample[SAMPLE_LO_W-1:0]};
         end
       end
     end
     if (corr_pipe_q[0]) begin
+      p1_dk_q <= op_dk_q;
+      for (int r = 0; r < N_ANT; r++) begin
+        for (int k = 0; k < 4; k++) begin
+          prod_hi_q[r][k] <= $signed(op_gref_q[r][k][1]) * $signed(op_sample_q[r][k][1]);
+          prod_lo_q[r][k] <= $signed(op_gref_q[r][k][0]) * $signed(op_sample_q[r][k][0]);
+        end
+      end
+    end
+    if (corr_pipe_q[1]) begin
       for (int r = 0; r < N_ANT; r++) begin
         part_re_q[r][1] <= PART_W'(prod_hi_q[r][0]) + PART_W'(prod_hi_q[r][1]);
         part_re_q[r][0] <= PART_W'(prod_lo_q[r][0]) + PART_W'(prod_lo_q[r][1]);
         part_im_q[r][1] <= PART_W'(prod_hi_q[r][2]) - PART_W'(prod_hi_q[r][3]);
         part_im_q[r][0] <= PART_W'(prod_lo_q[r][2]) - PART_W'(prod_lo_q[r][3]);
       end
-      dk_q[corr_index_q[0]] <= p1_dk_q;
+      dk_q[corr_index_q[1]] <= p1_dk_q;
     end
   end
 
@@ -330,7 +347,7 @@ module dh_est_phase_pilots
       half_sum_t [COUNT-1:0][1:0] re_q;
       half_sum_t [COUNT-1:0][1:0] im_q;
       always_ff @(posedge clk_i) begin
-        if (corr_pipe_q[level]) begin
+        if (corr_pipe_q[level+1]) begin
           for (int j = 0; j < COUNT; j++) begin
             for (int h = 0; h < 2; h++) begin
               re_q[j][h] <= g_tree[level-1].re[2*j][h] + g_tree[level-1].re[2*j+1][h];
@@ -346,7 +363,7 @@ module dh_est_phase_pilots
 
   // Halves joined
   always_ff @(posedge clk_i) begin
-    if (corr_pipe_q[ANT_W+1]) begin
+    if (corr_pipe_q[ANT_W+2]) begin
       corr_re_join_q <= (CORR_W'(g_tree[ANT_W].re[0][1]) <<< SAMPLE_LO_W) + CORR_W'(g_tree[ANT_W].re[0][0]);
       corr_im_join_q <= (CORR_W'(g_tree[ANT_W].im[0][1]) <<< SAMPLE_LO_W) + CORR_W'(g_tree[ANT_W].im[0][0]);
     end
@@ -399,7 +416,7 @@ module dh_est_phase_pilots
   always_ff @(posedge clk_i) begin
     if (finish) begin
       norm_shift_q     <= (mag_bits > SHIFT_W'(NORM_BITS)) ? mag_bits - SHIFT_W'(NORM_BITS) : '0;
-      polarity_minus_q <= polarity_en_q && POLARITY_TABLE[rem_polarity_q];
+      polarity_minus_q <= polarity_en_q && POLARITY_BITS[rem_polarity_q];
       sign_start_q     <= rotate_en_q ? PILOT_IDX_W'(rem_pilot_q) : '0;
     end
   end

@@ -102,98 +102,96 @@ module dh_est_rotate
   } read_info_t;
 
   // Set release per context
-  set_state_e      [         N_CTX-1:0]                set_state_q;
-  logic            [         N_CTX-1:0][TIMEOUT_W-1:0] wait_count_q;
-  logic            [         N_CTX-1:0][TIMEOUT_W-1:0] wait_limit_q;
-  logic            [         N_CTX-1:0]                released;
-  logic                                                timeout_q;
+  set_state_e      [      N_CTX-1:0]                                         set_state_q;
+  logic            [      N_CTX-1:0][TIMEOUT_W-1:0]                          wait_count_q;
+  logic            [      N_CTX-1:0][TIMEOUT_W-1:0]                          wait_limit_q;
+  logic            [      N_CTX-1:0]                                         released;
+  logic                                                                      timeout_q;
 
   // Symbol being read
-  logic                                                cur_valid_q;
-  logic                                                cur_marker_q;
-  logic            [    SLOT_IDX_W-1:0]                cur_slot_q;
-  logic                                                cur_ctx_q;
-  logic            [         TAG_W-1:0]                cur_tag_q;
-  logic            [         TONE_AW:0]                cur_n_data_q;
-  angle_t                                              cur_neg_phase_q;
-  angle_t                                              cur_slope_q;
-  logic            [        KBAR_W-1:0]                cur_kbar_q;
-  logic            [       TONE_AW-1:0]                addr_q;
-  logic                                                load;
-  logic                                                issue;
-  logic                                                last_read;
-  logic                                                marker_done;
-  logic                                                credit_ok;
-  logic            [   OUT_COUNT_W-1:0]                out_count;
-  logic                                                out_pop;
-  logic                                                pend_valid_q;
-  logic                                                pend_ctx_q;
-  logic            [   OUT_COUNT_W-1:0]                pend_count_q;
-  logic                                                pend_done;
-  logic                                                ctx_release_q;
-  logic                                                ctx_release_id_q;
-  logic            [       N_SLOTS-1:0]                slot_release_q;
-  logic            [       N_SLOTS-1:0]                slot_release_d;
+  logic                                                                      cur_valid_q;
+  logic                                                                      cur_marker_q;
+  logic            [ SLOT_IDX_W-1:0]                                         cur_slot_q;
+  logic                                                                      cur_ctx_q;
+  logic            [      TAG_W-1:0]                                         cur_tag_q;
+  logic            [      TONE_AW:0]                                         cur_n_data_q;
+  angle_t                                                                    cur_neg_phase_q;
+  angle_t                                                                    cur_slope_q;
+  logic            [     KBAR_W-1:0]                                         cur_kbar_q;
+  logic            [    TONE_AW-1:0]                                         addr_q;
+  logic                                                                      load;
+  logic                                                                      issue;
+  logic                                                                      last_read;
+  logic                                                                      marker_done;
+  logic                                                                      credit_ok;
+  logic            [OUT_COUNT_W-1:0]                                         out_count;
+  logic                                                                      out_pop;
+  logic                                                                      pend_valid_q;
+  logic                                                                      pend_ctx_q;
+  logic            [OUT_COUNT_W-1:0]                                         pend_count_q;
+  logic                                                                      pend_done;
+  logic                                                                      ctx_release_q;
+  logic                                                                      ctx_release_id_q;
+  logic            [    N_SLOTS-1:0]                                         slot_release_q;
+  logic            [    N_SLOTS-1:0]                                         slot_release_d;
 
   // Read pipe
-  logic            [   SLOT_RD_LAT-1:0]                rd_pipe_q;
-  read_info_t      [   SLOT_RD_LAT-1:0]                rd_info_q;
-  read_info_t                                          read_info;
-  logic                                                arrive;
-  read_info_t                                          arrive_info;
-  logic signed     [          DK_W-1:0]                arrive_dk;
+  logic            [SLOT_RD_LAT-1:0]                                         rd_pipe_q;
+  read_info_t      [SLOT_RD_LAT-1:0]                                         rd_info_q;
+  read_info_t                                                                read_info;
+  logic                                                                      arrive;
+  read_info_t                                                                arrive_info;
+  logic signed     [       DK_W-1:0]                                         arrive_dk;
 
   // Angle stages
-  logic                                                k_valid_q;
-  beat_t                                               k_beat_q;
-  angle_t                                              k_neg_phase_q;
-  angle_t                                              k_slope_q;
-  logic signed     [          DK_W-1:0]                k_dk_q;
-  logic                                                a_valid_q;
-  beat_t                                               a_beat_q;
-  angle_t                                              a_neg_phase_q;
-  angle_t                                              a_prod_lo_q;
-  logic            [    SLOPE_HI_W-1:0]                a_prod_hi_q;
-  logic                                                b_valid_q;
-  beat_t                                               b_beat_q;
-  angle_t                                              b_angle_q;
+  logic                                                                      k_valid_q;
+  beat_t                                                                     k_beat_q;
+  angle_t                                                                    k_neg_phase_q;
+  angle_t                                                                    k_slope_q;
+  (* keep *)logic signed     [       DK_W-1:0]                                         k_dk_lo_q;
+  (* keep *)logic signed     [       DK_W-1:0]                                         k_dk_hi_q;
+  logic                                                                      a_valid_q;
+  beat_t                                                                     a_beat_q;
+  angle_t                                                                    a_neg_phase_q;
+  angle_t                                                                    a_prod_lo_q;
+  logic            [ SLOPE_HI_W-1:0]                                         a_prod_hi_q;
+  logic                                                                      b_valid_q;
+  beat_t                                                                     b_beat_q;
+  angle_t                                                                    b_angle_q;
 
   // CORDIC and product stages
-  logic                                                cordic_valid;
-  logic signed     [     COS_OUT_W-1:0]                cordic_x;
-  logic signed     [     COS_OUT_W-1:0]                cordic_y;
+  logic                                                                      cordic_valid;
+  logic signed     [  COS_OUT_W-1:0]                                         cordic_x;
+  logic signed     [  COS_OUT_W-1:0]                                         cordic_y;
   // A rotation's residual angle is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  angle_t                                              cordic_angle;
+  angle_t                                                                    cordic_angle;
   /* verilator lint_on UNUSEDSIGNAL */
-  beat_t                                               cordic_beat;
-  cos_t                                                cos_val;
-  cos_t                                                sin_val;
-  logic signed     [COS_W-COS_LO_W-1:0]                cos_hi;
-  logic signed     [COS_W-COS_LO_W-1:0]                sin_hi;
-  logic signed     [        COS_LO_W:0]                cos_lo;
-  logic signed     [        COS_LO_W:0]                sin_lo;
-  logic                                                s_valid_q;
-  beat_t                                               s_beat_q;
-  cos_t                                                s_cos_q;
-  cos_t                                                s_sin_q;
-  logic                                                c1_valid_q;
-  beat_t                                               c1_beat_q;
-  half_prod_t      [         N_ANT-1:0][          3:0] c1_hi_q;
-  half_prod_t      [         N_ANT-1:0][          3:0] c1_lo_q;
-  logic                                                c_valid_q;
-  beat_t                                               c_beat_q;
-  mul_t            [         N_ANT-1:0][          3:0] c_prod_q;
-  logic                                                d_valid_q;
-  beat_t                                               d_beat_q;
-  acc_t            [         N_ANT-1:0]                d_re_q;
-  acc_t            [         N_ANT-1:0]                d_im_q;
-  logic                                                e_valid_q;
-  beat_t                                               e_beat_q;
-  logic                                                e_sat_q;
-  dh_est_samples_t                                     e_samples;
-  logic            [       2*N_ANT-1:0]                e_sat;
-  logic                                                symbol_sent;
+  beat_t                                                                     cordic_beat;
+  cos_t                                                                      cos_val;
+  cos_t                                                                      sin_val;
+  logic                                                                      s_valid_q;
+  beat_t                                                                     s_beat_q;
+  // Each multiplier reads its own copy of its operands, which synthesis must keep apart, because a
+  // shared register would drive every multiplier's partial products
+  (* keep *)logic            [      N_ANT-1:0][          3:0][1:0][          IQ_W-1:0] s_y_q;
+  (* keep *)logic            [      N_ANT-1:0][          3:0][1:0][COS_W-COS_LO_W-1:0] s_cs_q;
+  logic                                                                      c1_valid_q;
+  beat_t                                                                     c1_beat_q;
+  half_prod_t      [      N_ANT-1:0][          3:0][1:0]                     c1_prod_q;
+  logic                                                                      c_valid_q;
+  beat_t                                                                     c_beat_q;
+  mul_t            [      N_ANT-1:0][          3:0]                          c_prod_q;
+  logic                                                                      d_valid_q;
+  beat_t                                                                     d_beat_q;
+  acc_t            [      N_ANT-1:0]                                         d_re_q;
+  acc_t            [      N_ANT-1:0]                                         d_im_q;
+  logic                                                                      e_valid_q;
+  beat_t                                                                     e_beat_q;
+  logic                                                                      e_sat_q;
+  dh_est_samples_t                                                           e_samples;
+  logic            [    2*N_ANT-1:0]                                         e_sat;
+  logic                                                                      symbol_sent;
 
   // Set release: the TLAST edge starts the wait, a commit at a later edge or the time-out ends it
   always_comb begin
@@ -368,7 +366,8 @@ module dh_est_rotate
       k_beat_q.samples <= rd_data_i.samples;
       k_neg_phase_q    <= arrive_info.neg_phase;
       k_slope_q        <= arrive_info.slope;
-      k_dk_q           <= arrive_dk;
+      k_dk_lo_q        <= arrive_dk;
+      k_dk_hi_q        <= arrive_dk;
     end
   end
 
@@ -389,10 +388,10 @@ module dh_est_rotate
       a_neg_phase_q <= k_neg_phase_q;
       a_prod_lo_q <= ANGLE_W'(PROD_W'($signed(
           {1'b0, k_slope_q[SLOPE_LO_W-1:0]}
-      )) * PROD_W'(k_dk_q));
+      )) * PROD_W'(k_dk_lo_q));
       a_prod_hi_q <= SLOPE_HI_W'(PROD_W'($signed(
           {1'b0, k_slope_q[ANGLE_W-1:SLOPE_LO_W]}
-      )) * PROD_W'(k_dk_q));
+      )) * PROD_W'(k_dk_hi_q));
     end
     if (a_valid_q) begin
       b_beat_q  <= a_beat_q;
@@ -423,10 +422,6 @@ module dh_est_rotate
 
   assign cos_val = COS_W'(cordic_x);
   assign sin_val = COS_W'(cordic_y);
-  assign cos_hi  = $signed(s_cos_q[COS_W-1:COS_LO_W]);
-  assign sin_hi  = $signed(s_sin_q[COS_W-1:COS_LO_W]);
-  assign cos_lo  = $signed({1'b0, s_cos_q[COS_LO_W-1:0]});
-  assign sin_lo  = $signed({1'b0, s_sin_q[COS_LO_W-1:0]});
 
   // Y'[r] = sat(rnd(Y[r] (C + jS), 15), 16)
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -464,30 +459,36 @@ module dh_est_rotate
   end
 
   always_ff @(posedge clk_i) begin
-    // (C, S) are registered once more before they fan out to every antenna's multipliers
+    // (C, S) and the samples are registered once more, a copy for each half of each product
     if (cordic_valid) begin
       s_beat_q <= cordic_beat;
-      s_cos_q  <= cos_val;
-      s_sin_q  <= sin_val;
+      for (int r = 0; r < N_ANT; r++) begin
+        for (int k = 0; k < 4; k++) begin
+          cos_t factor;
+          factor = (k == 0 || k == 3) ? cos_val : sin_val;
+          for (int h = 0; h < 2; h++) begin
+            s_y_q[r][k][h] <= (k == 0 || k == 2) ? cordic_beat.samples[r].re : cordic_beat.samples[r].im;
+          end
+          s_cs_q[r][k][1] <= factor[COS_W-1:COS_LO_W];
+          s_cs_q[r][k][0] <= {1'b0, factor[COS_LO_W-1:0]};
+        end
+      end
     end
     if (s_valid_q) begin
       c1_beat_q <= s_beat_q;
       for (int r = 0; r < N_ANT; r++) begin
-        c1_hi_q[r][0] <= s_beat_q.samples[r].re * cos_hi;
-        c1_hi_q[r][1] <= s_beat_q.samples[r].im * sin_hi;
-        c1_hi_q[r][2] <= s_beat_q.samples[r].re * sin_hi;
-        c1_hi_q[r][3] <= s_beat_q.samples[r].im * cos_hi;
-        c1_lo_q[r][0] <= s_beat_q.samples[r].re * cos_lo;
-        c1_lo_q[r][1] <= s_beat_q.samples[r].im * sin_lo;
-        c1_lo_q[r][2] <= s_beat_q.samples[r].re * sin_lo;
-        c1_lo_q[r][3] <= s_beat_q.samples[r].im * cos_lo;
+        for (int k = 0; k < 4; k++) begin
+          for (int h = 0; h < 2; h++) begin
+            c1_prod_q[r][k][h] <= $signed(s_y_q[r][k][h]) * $signed(s_cs_q[r][k][h]);
+          end
+        end
       end
     end
     if (c1_valid_q) begin
       c_beat_q <= c1_beat_q;
       for (int r = 0; r < N_ANT; r++) begin
         for (int k = 0; k < 4; k++) begin
-          c_prod_q[r][k] <= (MUL_W'(c1_hi_q[r][k]) <<< COS_LO_W) + MUL_W'(c1_lo_q[r][k]);
+          c_prod_q[r][k] <= (MUL_W'(c1_prod_q[r][k][1]) <<< COS_LO_W) + MUL_W'(c1_prod_q[r][k][0]);
         end
       end
     end
