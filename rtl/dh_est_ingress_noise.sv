@@ -20,7 +20,7 @@ module dh_est_ingress_noise
     input logic            last_i,
     input dh_est_samples_t samples_i,
 
-    // Sum and count, valid for one cycle, five cycles after last_i
+    // Sum and count, valid for one cycle, six cycles after last_i
     output logic              valid_o,
     output logic [NSUM_W-1:0] sum_o,
     output logic [NCNT_W-1:0] count_o
@@ -28,7 +28,7 @@ module dh_est_ingress_noise
 
   localparam int unsigned SQ_W = 2 * IQ_W;
   localparam int unsigned HALF_W = IQ_W / 2;
-  localparam int unsigned NZ_DEPTH = 2;
+  localparam int unsigned NZ_DEPTH = 3;
   localparam int unsigned CSA_IN = 2 * N_ANT + 2;
   localparam int unsigned CHUNK_W = NSUM_W / 3;
 
@@ -36,26 +36,34 @@ module dh_est_ingress_noise
     $error("the noise sum splits into three equal chunks");
   end
 
-  // Partial products of x^2 with x = 2^8 h + l, h signed and l unsigned
+  // Partial products of x^2 with x = 2^8 h + 2^4 m + l, h signed, m and l unsigned nibbles. The cross
+  // term 2 x_high x_low is taken as two 8x4 products, which keeps every multiplier shallow.
+  localparam int unsigned NIBBLE_W = HALF_W / 2;
+  localparam int unsigned CROSS_W = HALF_W + NIBBLE_W + 1;
+
   typedef struct packed {
-    logic [IQ_W-1:0]      high;
-    logic signed [IQ_W:0] middle;
-    logic [IQ_W-1:0]      low;
+    logic [IQ_W-1:0]           high;
+    logic signed [CROSS_W-1:0] cross_high;
+    logic signed [CROSS_W-1:0] cross_low;
+    logic [IQ_W-1:0]           low;
   } partial_t;
 
   function automatic partial_t partials(input logic signed [IQ_W-1:0] x);
     partial_t p;
     p.high = IQ_W'($signed(x[IQ_W-1:HALF_W]) * $signed(x[IQ_W-1:HALF_W]));
-    p.middle = (IQ_W + 1)'($signed(x[IQ_W-1:HALF_W]) * $signed({1'b0, x[HALF_W-1:0]}));
+    p.cross_high = CROSS_W'($signed(x[IQ_W-1:HALF_W]) * $signed({1'b0, x[HALF_W-1:NIBBLE_W]}));
+    p.cross_low = CROSS_W'($signed(x[IQ_W-1:HALF_W]) * $signed({1'b0, x[NIBBLE_W-1:0]}));
     p.low = IQ_W'(x[HALF_W-1:0] * x[HALF_W-1:0]);
     return p;
   endfunction
 
-  // x^2 = 2^16 h^2 + 2^9 h l + l^2. The sum is never negative and below 2^31, so it is formed modulo
-  // 2^32 with the middle term sign-extended.
+  // x^2 = 2^16 h^2 + 2^13 h m + 2^9 h l + (2^4 m + l)^2. The sum is never negative and below 2^31, so
+  // it is formed modulo 2^32 with the cross terms sign-extended.
   function automatic logic [SQ_W-1:0] square_of(input partial_t p);
     return {p.high, {IQ_W{1'b0}}} +
-        {{(SQ_W - IQ_W - HALF_W - 2) {p.middle[IQ_W]}}, p.middle, {(HALF_W + 1) {1'b0}}} +
+        {{(SQ_W - CROSS_W - HALF_W - NIBBLE_W - 1) {p.cross_high[CROSS_W-1]}}, p.cross_high,
+         {(HALF_W + NIBBLE_W + 1) {1'b0}}} +
+        {{(SQ_W - CROSS_W - HALF_W - 1) {p.cross_low[CROSS_W-1]}}, p.cross_low, {(HALF_W + 1) {1'b0}}} +
         {{IQ_W{1'b0}}, p.low};
   endfunction
 
@@ -96,19 +104,20 @@ module dh_est_ingress_noise
     return {level[1], level[0]};
   endfunction
 
-  logic     [NZ_DEPTH-1:0]                       nz_add_q;
-  logic     [NZ_DEPTH-1:0]                       nz_first_q;
-  logic     [NZ_DEPTH-1:0]                       nz_last_q;
-  partial_t [   N_ANT-1:0][       1:0]           partial_q;
-  logic     [   N_ANT-1:0][       1:0][SQ_W-1:0] square_q;
-  logic     [  CSA_IN-1:0][NSUM_W-1:0]           csa_in;
-  logic     [         1:0][NSUM_W-1:0]           csa_out;
-  logic     [  NSUM_W-1:0]                       acc_sum_q;
-  logic     [  NSUM_W-1:0]                       acc_carry_q;
-  logic     [  NCNT_W-1:0]                       acc_count_q;
-  logic                                          acc_last_q;
-  logic                                          term_add;
-  logic                                          term_first;
+  logic            [NZ_DEPTH-1:0]                       nz_add_q;
+  logic            [NZ_DEPTH-1:0]                       nz_first_q;
+  logic            [NZ_DEPTH-1:0]                       nz_last_q;
+  dh_est_samples_t                                      samples_q;
+  partial_t        [   N_ANT-1:0][       1:0]           partial_q;
+  logic            [   N_ANT-1:0][       1:0][SQ_W-1:0] square_q;
+  logic            [  CSA_IN-1:0][NSUM_W-1:0]           csa_in;
+  logic            [         1:0][NSUM_W-1:0]           csa_out;
+  logic            [  NSUM_W-1:0]                       acc_sum_q;
+  logic            [  NSUM_W-1:0]                       acc_carry_q;
+  logic            [  NCNT_W-1:0]                       acc_count_q;
+  logic                                                 acc_last_q;
+  logic                                                 term_add;
+  logic                                                 term_first;
 
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -123,14 +132,18 @@ module dh_est_ingress_noise
     end
   end
 
+  // The multipliers start from their own copy of the samples, away from the slot write's fanout, and
+  // only toggle on beats of noise tones
   always_ff @(posedge clk_i) begin
-    // The multipliers only toggle on beats of noise tones
+    if (beat_i) begin
+      samples_q <= samples_i;
+    end
     for (int unsigned a = 0; a < N_ANT; a++) begin
-      if (beat_i) begin
-        partial_q[a][0] <= partials(samples_i[a].re);
-        partial_q[a][1] <= partials(samples_i[a].im);
-      end
       if (nz_add_q[0]) begin
+        partial_q[a][0] <= partials(samples_q[a].re);
+        partial_q[a][1] <= partials(samples_q[a].im);
+      end
+      if (nz_add_q[1]) begin
         square_q[a][0] <= square_of(partial_q[a][0]);
         square_q[a][1] <= square_of(partial_q[a][1]);
       end
