@@ -341,7 +341,9 @@ module dh_est_regs
     end
   end
 
-  assign irq_o = |(status_q & irq_enable_q);
+  // Gated by the reset like pready_o, so irq_o is low in reset even from a random start in which the
+  // synchronized reset never fell and the flops wait for the first edge
+  assign irq_o = rst_ni && |(status_q & irq_enable_q);
 
   // Counters, two events of one counter at an edge add two
   always_comb begin
