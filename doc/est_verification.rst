@@ -185,7 +185,7 @@ Most tests run in the 64-tone build (``4x4_t64``) for speed. Seeds are fixed in 
      - 40 random rounds of packets, faults, settings, closes, commit styles and output pacing (three seeds,
        also ``2x2_t64`` and ``8x8_t64``)
    * - ``full_size``
-     - the 802.11ax 80 MHz map at 1,024 tones with 256-QAM and a phase ramp
+     - the 802.11ax 80 MHz map at 1,024 tones with 256-QAM and a phase ramp (also ``8x8``)
 
 Every test ends with STATUS, the counters, the LAST registers, TMAP_COUNT, TMAP_INDEX and ``irq_o``
 compared with the model after the traffic has drained.
