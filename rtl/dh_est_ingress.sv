@@ -249,34 +249,33 @@ module dh_est_ingress
   assign tmap_kind_o  = readback_q.kind;
   assign tmap_noise_o = readback_q.noise;
 
-  // Packet close: before a first beat of the same edge, or after the symbol in progress. The close comes
-  // from a register a cycle after its write, in step with the registered beat.
-  logic close_before;
+  // Packet close, after the beats accepted up to its write edge. The close comes from a register a cycle
+  // after its write, in step with the beat accepted at that edge, so it acts after that beat and waits
+  // for the TLAST of a symbol still in progress.
   logic close_late;
   logic close_after;
+  logic in_symbol_after;
 
-  assign close_before = close_i && !proc_in_symbol_q;
-  assign close_late = close_pending_q || (close_i && proc_in_symbol_q);
-  assign close_after = close_late && symbol_end;
-  assign close_pending_d = close_late && !symbol_end;
+  assign in_symbol_after = beat ? !beat_last_q : proc_in_symbol_q;
+  assign close_late = close_pending_q || close_i;
+  assign close_after = close_late && !in_symbol_after;
+  assign close_pending_d = close_late && in_symbol_after;
 
-  // First beat classification, on the packet state after an immediate close
-  packet_state_e                  pkt_open;
-  logic                           opening;
-  logic                           take;
-  logic                           alloc;
-  logic          [SLOT_IDX_W-1:0] slot_now;
-  logic                           want_train;
-  logic                           want_data;
-  logic                           needs_slot;
-  logic                           start_ok;
-  logic                           ends_packet;
-  logic                           early_end;
+  // First beat classification
+  logic                  opening;
+  logic                  take;
+  logic                  alloc;
+  logic [SLOT_IDX_W-1:0] slot_now;
+  logic                  want_train;
+  logic                  want_data;
+  logic                  needs_slot;
+  logic                  start_ok;
+  logic                  ends_packet;
+  logic                  early_end;
 
-  assign pkt_open = (close_before && (pkt_q inside {PKT_TRAIN, PKT_OPEN})) ? PKT_NONE : pkt_q;
   assign opening = beat_flag_first_q && beat_flag_train_q;
-  assign want_train = !beat_flag_first_q && beat_flag_train_q && (pkt_open == PKT_TRAIN);
-  assign want_data = !beat_flag_first_q && !beat_flag_train_q && (pkt_open == PKT_OPEN);
+  assign want_train = !beat_flag_first_q && beat_flag_train_q && (pkt_q == PKT_TRAIN);
+  assign want_data = !beat_flag_first_q && !beat_flag_train_q && (pkt_q == PKT_OPEN);
   assign needs_slot = opening || want_train || want_data;
   // A one-beat symbol is malformed and dropped at once, so it takes no slot. Every slot taken is then
   // for a symbol that goes on, and the beat behind it at the port is no first beat.
@@ -308,9 +307,9 @@ module dh_est_ingress
   // Without a beat offered the flags are not looked at, so TREADY stays known while TUSER is idle
   assign s_fft_tready_o = rst_ni && (in_symbol_q || !s_fft_tvalid_i || start_ok);
 
-  assign ends_packet = beat_flag_first_q || (beat_flag_train_q && (pkt_open == PKT_OPEN)) ||
-      (!beat_flag_train_q && (pkt_open == PKT_TRAIN));
-  assign early_end = close_before || (beat && first_beat && ends_packet);
+  assign ends_packet = beat_flag_first_q || (beat_flag_train_q && (pkt_q == PKT_OPEN)) ||
+      (!beat_flag_train_q && (pkt_q == PKT_TRAIN));
+  assign early_end = beat && first_beat && ends_packet;
 
   // Context take at the accepting edge, from flops and the beat's flags, because it reaches the tone map
   // refusal in the same cycle
@@ -341,7 +340,7 @@ module dh_est_ingress
   dh_est_data_desc_t       end_entry;
 
   always_comb begin
-    pkt_d             = pkt_open;
+    pkt_d             = pkt_q;
     pkt_ctx_d         = pkt_ctx_q;
     pkt_tag_d         = pkt_tag_q;
     ltf_d             = ltf_q;
@@ -406,13 +405,13 @@ module dh_est_ingress
         mode_now      = SYM_DATA;
         sym_index_d   = next_symbol_q;
         next_symbol_d = next_symbol_q + 1'b1;
-      end else if (beat_flag_train_q && (pkt_open == PKT_OPEN)) begin
+      end else if (beat_flag_train_q && (pkt_q == PKT_OPEN)) begin
         pkt_d  = PKT_BAD;
         ev_bad = 1'b1;
-      end else if (!beat_flag_train_q && (pkt_open == PKT_TRAIN)) begin
+      end else if (!beat_flag_train_q && (pkt_q == PKT_TRAIN)) begin
         pkt_d  = PKT_BAD;
         ev_bad = 1'b1;
-      end else if (pkt_open == PKT_NONE) begin
+      end else if (pkt_q == PKT_NONE) begin
         ev_no_packet = 1'b1;
       end
       sym_mode_d = mode_now;
@@ -461,11 +460,12 @@ module dh_est_ingress
       endcase
     end
 
-    // Close after the symbol, which belongs to the packet
+    // Close, after this beat and after the symbol in progress, which belongs to the packet
     if (close_after) begin
       if (pkt_d == PKT_OPEN) begin
-        push_valid_d[1] = 1'b1;
-        pkt_d           = PKT_NONE;
+        push_valid_d[1]    = 1'b1;
+        push_desc_d[1].ctx = pkt_ctx_d;
+        pkt_d              = PKT_NONE;
       end else if (pkt_d == PKT_TRAIN) begin
         release_pkt = 1'b1;
         self_free_d[pkt_ctx_d] = 1'b1;
