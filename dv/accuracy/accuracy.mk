@@ -49,3 +49,35 @@ accuracy-ser-cmodel: $(ACCURACY_CMODEL)
 accuracy-ml-cmodel: $(ACCURACY_CMODEL)
 	$(ACCURACY_RUN) ml --backend cmodel --binary $(abspath $(ACCURACY_CMODEL)) \
 	  --work $(abspath $(ACCURACY_DIR))/ml_cmodel --jobs $(ACCURACY_JOBS) $(ACCURACY_ARGS)
+
+# Channel estimator accuracy on the bit-exact estimator and detector models, outside CI
+EST_ACCURACY_LIB = $(ACCURACY_DIR)/libdh_est_accuracy.so
+EST_ACCURACY_JOBS ?= 3
+EST_ACCURACY_ARGS ?=
+EST_ACCURACY_SER_ARGS ?=
+EST_ACCURACY_RUN = cd dv/py && $(PYTHON) est_accuracy.py
+EST_ACCURACY_C = dv/accuracy/dh_est_accuracy.c dv/cmodel/dh_est_model.c dv/cmodel/dh_model.c
+
+.PHONY: accuracy-est accuracy-est-mse accuracy-est-ser accuracy-est-sweep accuracy-est-quick
+
+$(EST_ACCURACY_LIB): $(EST_ACCURACY_C) dv/cmodel/dh_est_model.h dv/cmodel/dh_model.h rtl/build_$(DEFAULT_BUILD).f
+	@mkdir -p $(ACCURACY_DIR)
+	cc $(ACCURACY_CFLAGS) -shared -o $@ $(EST_ACCURACY_C)
+
+accuracy-est: accuracy-est-mse accuracy-est-ser
+
+accuracy-est-mse: $(EST_ACCURACY_LIB)
+	$(EST_ACCURACY_RUN) mse --library $(abspath $(EST_ACCURACY_LIB)) --jobs $(EST_ACCURACY_JOBS) $(EST_ACCURACY_ARGS)
+
+accuracy-est-ser: $(EST_ACCURACY_LIB)
+	$(EST_ACCURACY_RUN) ser --library $(abspath $(EST_ACCURACY_LIB)) --jobs $(EST_ACCURACY_JOBS) \
+	  $(EST_ACCURACY_ARGS) $(EST_ACCURACY_SER_ARGS)
+
+accuracy-est-sweep: $(EST_ACCURACY_LIB)
+	$(EST_ACCURACY_RUN) sweep --library $(abspath $(EST_ACCURACY_LIB)) --jobs $(EST_ACCURACY_JOBS) $(EST_ACCURACY_ARGS)
+
+# Smoke check: a few short packets, too few for the figures
+accuracy-est-quick: $(EST_ACCURACY_LIB)
+	$(EST_ACCURACY_RUN) mse --library $(abspath $(EST_ACCURACY_LIB)) --jobs $(EST_ACCURACY_JOBS) --packets 3
+	$(EST_ACCURACY_RUN) ser --library $(abspath $(EST_ACCURACY_LIB)) --jobs $(EST_ACCURACY_JOBS) --packets 2 \
+	  --symbols 40 --grid 20,22 --slope-off-snr 22 --slope-off-packets 1
