@@ -67,7 +67,9 @@ module dh_est_ingress
   localparam int unsigned TONES_CNT_W = TONE_AW + 1;
   localparam int unsigned SYMBOL_W = 16;
   localparam logic [TONE_AW-1:0] LAST_TONE = TONE_AW'(N_TONES - 1);
-  localparam int unsigned DATA_DEPTH = N_SLOTS + N_CTX;
+  // Room for every slot and every end marker, rounded up to a power of two so that no pointer value
+  // reads past the end of the array
+  localparam int unsigned DATA_DEPTH = 1 << $clog2(N_SLOTS + N_CTX);
   localparam int unsigned DATA_PTR_W = $clog2(DATA_DEPTH);
   localparam int unsigned DATA_FILL_W = $clog2(DATA_DEPTH + 1);
   localparam int unsigned TRAIN_DEPTH = N_CTX;

@@ -313,6 +313,10 @@ module dh_est_top
                     {m_chan_tdata_o, m_chan_tuser_o, m_chan_tlast_o}, clk_i, rst_n)
   `DH_ASSERT_STABLE(YStable, m_y_tvalid_o, m_y_tready_i, {m_y_tdata_o, m_y_tuser_o, m_y_tlast_o}, clk_i,
                     rst_n)
-  `DH_ASSERT(NoReadyInReset, !rst_n |-> !s_fft_tready_o && !m_chan_tvalid_o && !m_y_tvalid_o, clk_i, 1'b1)
+  // Checked from the second edge, because a random start state with the reset already low reaches the
+  // flops only at the first edge in a two-state simulation
+  `DH_CHECKS_START(checks_on_q)
+  `DH_ASSERT(NoReadyInReset, checks_on_q && !rst_n |-> !s_fft_tready_o && !m_chan_tvalid_o && !m_y_tvalid_o,
+             clk_i, 1'b1)
 
 endmodule
