@@ -39,6 +39,10 @@ module tb_est_e2e;
   // cycle (the detector's interface specification, Channel sets and banks)
   localparam int COMMIT_BOUND = ((N_ANT > 4) ? 320 : 160) + 1;
 
+  // Tone map entries
+  localparam int KIND_DATA = 1;
+  localparam int NULL_NOISE_TONE = 'h10;
+
   // TUSER flags of s_fft
   localparam int FLAG_TRAIN = 1 << 12;
   localparam int FLAG_FIRST = 1 << 13;
@@ -200,6 +204,9 @@ module tb_est_e2e;
   int seed = 1;
   int max_cycles = 3_000_000;
   int fft_gap_pct = 0;
+  bit fft_enable = 1'b1;
+  int fft_hold_at = -1;  // input beat (from 0) that the driver does not offer while set
+  int fft_offered = 0;
   int llr_mode = READY_HIGH;
   int llr_pct = 100;
   int commit_timeout_reg = 256;
@@ -242,8 +249,9 @@ module tb_est_e2e;
     bit gap;
     if (!s_fft_tvalid || s_fft_tready) begin
       gap = (fft_gap_pct > 0) && (rand_below(100) < fft_gap_pct);
-      if (!gap && est_gen_pending() > 0) begin
+      if (fft_enable && fft_offered != fft_hold_at && !gap && est_gen_pending() > 0) begin
         void'(est_gen_next(data, user, last));
+        fft_offered++;
         s_fft_tvalid <= 1'b1;
         s_fft_tdata  <= data;
         s_fft_tuser  <= user[FFT_USER_W-1:0];
@@ -269,9 +277,35 @@ module tb_est_e2e;
   end
   initial llr_tready = 1'b0;
 
-  // Packets as generated, numbered as the estimator numbers its sets
+  // Packets as generated, numbered from their tags, because the estimator numbers its sets again after
+  // a reset
+  localparam int TAG_BASE = 'hE200;
   int packet_modulation[$];
   int packet_vectors[$];
+
+  function automatic int packet_of_tag(input int tag);
+    int packet = tag - TAG_BASE;
+    return (packet >= 0 && packet < packet_modulation.size()) ? packet : -1;
+  endfunction
+
+  // Generated packet of the estimator's set number
+  function automatic int packet_of_set(input int set);
+    int ctx;
+    int tag;
+    int n_pilots;
+    int kbar;
+    int q_zero;
+    int inv_q;
+    int q_bits;
+    int nvar;
+    longint noise_sum;
+    int noise_count;
+    if (set < 0 || !dh_est_dpi_packet_info(
+            set, ctx, tag, n_pilots, kbar, q_zero, inv_q, q_bits, nvar, noise_sum, noise_count
+        ))
+      return -1;
+    return packet_of_tag(tag);
+  endfunction
 
   // Detector modulation code of a generator modulation
   function automatic int detector_code(input int modulation);
@@ -394,25 +428,28 @@ module tb_est_e2e;
       user   = 32'(chan_tuser);
       last   = 32'(chan_tlast);
       packet = -1;
-    end else if (chan_tdata !== data || chan_tuser !== user[CHAN_USER_W-1:0] || chan_tlast !== last[0]) begin
-      fail($sformatf(
-           "m_chan beat of set %0d: got tone %0d col %0d nvar %0d last %0b%s, expected tone %0d col %0d nvar %0d last %0d%s",
-           packet,
-           chan_tuser[11:0],
-           chan_tuser[14:12],
-           chan_tuser[30:15],
-           chan_tlast,
-           samples_text(
-               chan_tdata
-           ),
-           user & 'hFFF,
-           (user >> 12) & 7,
-           (user >> 15) & 'hFFFF,
-           last,
-           samples_text(
-               data
-           )
-           ));
+    end else begin
+      packet = packet_of_set(packet);
+      if (chan_tdata !== data || chan_tuser !== user[CHAN_USER_W-1:0] || chan_tlast !== last[0]) begin
+        fail($sformatf(
+             "m_chan beat of set %0d: got tone %0d col %0d nvar %0d last %0b%s, expected tone %0d col %0d nvar %0d last %0d%s",
+             packet,
+             chan_tuser[11:0],
+             chan_tuser[14:12],
+             chan_tuser[30:15],
+             chan_tlast,
+             samples_text(
+                 chan_tdata
+             ),
+             user & 'hFFF,
+             (user >> 12) & 7,
+             (user >> 15) & 'hFFFF,
+             last,
+             samples_text(
+                 data
+             )
+             ));
+      end
     end
     dh_dpi_chan_beat(data, user, last);
     if (last[0]) begin
@@ -441,24 +478,27 @@ module tb_est_e2e;
       user   = 32'(y_tuser);
       last   = 32'(y_tlast);
       packet = -1;
-    end else if (y_tdata !== data || y_tuser !== user[Y_USER_W-1:0] || y_tlast !== last[0]) begin
-      fail($sformatf(
-           "m_y beat of symbol %0d (packet %0d): got tone %0d tag 0x%0h last %0b%s, expected tone %0d tag 0x%0h last %0d%s",
-           symbol,
-           packet,
-           y_tuser[11:0],
-           y_tuser[27:12],
-           y_tlast,
-           samples_text(
-               y_tdata
-           ),
-           user & 'hFFF,
-           (user >> 12) & 'hFFFF,
-           last,
-           samples_text(
-               data
-           )
-           ));
+    end else begin
+      packet = packet_of_tag((user >> 12) & 'hFFFF);
+      if (y_tdata !== data || y_tuser !== user[Y_USER_W-1:0] || y_tlast !== last[0]) begin
+        fail($sformatf(
+             "m_y beat of symbol %0d (packet %0d): got tone %0d tag 0x%0h last %0b%s, expected tone %0d tag 0x%0h last %0d%s",
+             symbol,
+             packet,
+             y_tuser[11:0],
+             y_tuser[27:12],
+             y_tlast,
+             samples_text(
+                 y_tdata
+             ),
+             user & 'hFFF,
+             (user >> 12) & 'hFFFF,
+             last,
+             samples_text(
+                 data
+             )
+             ));
+      end
     end
 
     // A vector is detected with its own packet's set: that set is the active one at acceptance
@@ -849,8 +889,29 @@ module tb_est_e2e;
     est_configure(ctrl, 'h01020304, 0, (default_stream_signs() << 16) | 4, 'h0202, 'h0100);
   endtask
 
-  task automatic setup_map();
+  // The standard map, or with keep_every above 1 only every so many of its data tones and the last one kept
+  // (the others become null noise tones), so that a long packet costs fewer detector cycles a symbol
+  int data_tones = 0;
+  task automatic setup_map(input int keep_every = 1);
+    int ordinal = 0;
+    int last_data = -1;
     void'(est_gen_tmap(MAP_STANDARD, TRAIN_ALL, 1, -1));
+    data_tones = est_gen_data_tones();
+    if (keep_every > 1) begin
+      for (int k = 0; k < N_TONES; k++) if ((est_gen_tmap_entry(k) & 3) == KIND_DATA) last_data = k;
+      data_tones = 0;
+      for (int k = 0; k < N_TONES; k++) begin
+        if ((est_gen_tmap_entry(k) & 3) == KIND_DATA) begin
+          if (ordinal % keep_every == 0 || k == last_data) data_tones++;
+          else void'(est_gen_set_tmap_entry(k, NULL_NOISE_TONE));
+          ordinal++;
+        end
+      end
+    end
+    program_map();
+  endtask
+
+  task automatic program_map();
     est_write(dh_est_reg_pkg::REG_TMAP_INDEX, 0);
     for (int k = 0; k < N_TONES; k++)
       est_write(dh_est_reg_pkg::REG_TMAP_DATA, est_gen_tmap_entry(k));
@@ -861,10 +922,10 @@ module tb_est_e2e;
   task automatic packet(input int n_data, input int modulation, input int channel = CHAN_TAPS,
                         input real snr_db = 30.0, input real phase_step = 0.0,
                         input real slope_step = 0.0, input real walk = 0.0);
-    e2e_gen_packet((16'hE200 + next_tag) & 16'hFFFF, n_data, modulation, channel, snr_db, 0.5,
+    e2e_gen_packet((TAG_BASE + next_tag) & 16'hFFFF, n_data, modulation, channel, snr_db, 0.5,
                    phase_step, slope_step, walk, 32'(hard_check));
     packet_modulation.push_back(modulation);
-    packet_vectors.push_back(n_data * est_gen_data_tones());
+    packet_vectors.push_back(n_data * data_tones);
     next_tag++;
   endtask
 
@@ -936,8 +997,9 @@ module tb_est_e2e;
     check("estimator irq_o with no interrupt enabled", est_irq, 0);
   endtask
 
-  // Every packet's vectors were detected with its own set, whose bank alternates from bank 0
-  task automatic check_new_sets(input int first_packet, input int last_packet);
+  // Every packet's vectors were detected with its own set, whose bank alternates from first_bank
+  task automatic check_new_sets(input int first_packet, input int last_packet,
+                                input int first_bank = 0);
     for (int p = first_packet; p <= last_packet; p++) begin
       int accepted = packet_accepted.exists(p) ? packet_accepted[p] : 0;
       int own = packet_own_set.exists(p) ? packet_own_set[p] : 0;
@@ -945,7 +1007,7 @@ module tb_est_e2e;
       check($sformatf("vectors of packet %0d detected with its own set", p), own, accepted);
       check($sformatf("packet %0d has at least 20 vectors", p), accepted >= 20, 1);
       check($sformatf("bank of packet %0d's set", p), packet_bank.exists(p) ? packet_bank[p] : -1,
-            (p - first_packet) % 2 == 0 ? 0 : 1);
+            (p - first_packet + first_bank) % 2);
     end
   endtask
 
