@@ -196,9 +196,131 @@ Running
 The runner picks up both benches (``make test TEST_ARGS="--only est_"`` in Verilator). The team simulator
 runs the same files with the model's shared library, built with the build's ``DH_N_ANT`` and ``DH_N_TONES``.
 
+Results
+-------
+
+The figures below come from the ``back_to_back`` and ``detector_pace`` tests (``make test`` with
+``TEST_ARGS="--only est_top"``), and match the team simulator's runs of the same tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - 64 tones (2x2, 4x4, 8x8)
+     - 1,024 tones (4x4)
+   * - first ``m_chan`` beat after the last training beat
+     - at most 128 cycles
+     - 35 cycles
+     - 45 cycles
+   * - first ``m_y`` beat after a data symbol's last beat
+     - at most 256 cycles
+     - 126 to 148 cycles
+     - 189 cycles
+   * - idle ``m_y`` cycles between symbols of a packet
+     - at most 16
+     - 16
+     - 1
+   * - idle ``m_y`` cycles within a symbol
+     - 0
+     - 0
+     - 0
+   * - idle ``m_chan`` cycles within a set
+     - 0
+     - ``N_ANT`` at every pilot tone (failing)
+     - 4 at every pilot tone (failing)
+   * - ``s_fft`` stall cycles at the detector's pace
+     - 0
+     - 0 (4x4, 8x8)
+     - not run
+
+Every other test passes in both simulators, apart from those listed in ``dv/scripts/known_failures.txt``.
+
 Not covered
 -----------
 
 A TMAP_DATA write at the very edge where the estimator stops holding a packet is not placed, because that edge
 depends on how long the RTL takes to release the last context after the last ``m_y`` beat. The accuracy
 targets against the float model and the end-to-end tests with the detector attached are outside this bench.
+
+End-to-end bench
+----------------
+
+``dv/unit/est_e2e`` connects the estimator to the detector as a receiver would: ``m_chan`` drives ``s_chan``,
+``m_y`` drives ``s_y``, and the detector's ``chan_commit_o`` drives ``commit_i``. Both blocks have their own
+reset, and each has its own APB requester. The packet generator of the top-level bench is reused unchanged,
+through a thin wrapper (``est_e2e_gen.c``) that compiles it and records the QAM level of every data value it
+sends. Both blocks read ``DH_N_ANT`` and ``DH_N_TONES``, so the tests run in the 64-tone build ``4x4_t64``.
+
+The two reference models are chained. Every accepted ``m_chan`` and ``m_y`` beat is checked against the
+estimator's model as in the top-level bench, and the model's beat, not the design's, is passed on to the
+detector's model. The detector's model takes the events of each edge in the order of the detector's
+bench: the commit first (a vector accepted in the commit cycle uses the new set), then the channel beat,
+then the vector with the configuration in force, then a register write. Every ``m_llr`` beat (LLRs, TKEEP,
+tone, tag, bank bit, error code and TLAST) is compared with the detector's model.
+
+The bench also checks the bank rules without the models:
+
+- a commit comes only after a set's TLAST beat and within 161 cycles of it, and no channel beat is accepted
+  in between;
+- every vector is accepted while the active set is its own packet's set, so the first vectors of a packet
+  never meet the previous channel, and it leaves with error code 0 and the bank bit of that set;
+- after a reset of the detector alone, vectors leave with error code 1 until a set commits, and the first
+  set loads into bank 0;
+- the detector's MODULATION, which follows each packet's modulation, is written when the packet's set TLAST
+  is accepted and has taken effect by its first vector.
+
+At the end of a test the estimator's STATUS, counters and last values are read and compared with its model,
+and the detector's VEC_IN, VEC_OUT, VEC_ERR, SETS, TONES_DROPPED, BANK_STATE and STATUS with the detector's
+model. A watchdog fails a test in which traffic is pending and no beat moves on any port for 21,000
+cycles, and AXI4-Stream stability is checked on all three streams.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Design review
+   * - ``e2e_smoke``
+     - four packets (QPSK, 16-QAM, 64-QAM, 256-QAM) with random input gaps and 70 % random ready on ``m_llr``
+     -
+   * - ``e2e_new_set``
+     - eight packets back to back, each with its own channel and alternating modulations: every vector of every
+       packet (52 or 104, so the first 20 included) is detected with its packet's set, and the bank bit
+       alternates from bank 0
+     - ER-2
+   * - ``e2e_detector_reset``
+     - the detector alone is reset 8 cycles after it accepts the TLAST beat of packet 1's set, before its
+       commit. The estimator times out (TIMEOUTS is 1, STATUS.COMMIT_TIMEOUT is set), packet 1's vectors
+       leave the detector with error code 1, an APB read in the first cycle after the reset finds no active
+       set, and packets 2 and 3 go through on banks 0 and 1
+     - ER-1
+   * - ``e2e_estimator_reset``
+     - the estimator alone is reset in the middle of packet 1's first data symbol, after packet 0's set has
+       committed. The input resumes in the middle of that symbol (its next beat, tone 32, carries random
+       flags), an APB read in the first cycle after the reset returns ID, the registers and the map are
+       written again while the input waits at packet 2, and packets 2 and 3 go through with their own sets
+       in the banks that follow packet 0's
+     -
+   * - ``e2e_backpressure``
+     - ``m_llr`` ready in bursts with 3 % ready between them and seven short packets, so that three packets
+       are in flight and a first-symbol beat waits for a context
+     - ER-5
+   * - ``e2e_long``
+     - 300 data symbols of 16-QAM at 30 dB with a 10 degree carrier ramp, a 1 degree random walk and a slope
+       that grows by 0.35 degrees a tone every symbol (the outer pilots at tone 21 from the centre turn about
+       0.13 rad more each symbol, as at 40 ppm in the 1,024-tone map), smoothing off. Every seventh data tone
+       and both band edges are kept (9 data tones), so that a symbol costs the detector 72 cycles, close to
+       the 64 of the input. Beside the bit-exact checks, at most 1 % of the hard decisions (LLR signs) may differ from
+       the bits sent. This bound only shows that the loop keeps lock, because a loop that loses it inverts
+       whole symbols. The accuracy figures come from the accuracy run.
+     - ER-3
+   * - ``e2e_long_slope_off``
+     - the same packet with CTRL.SLOPE clear must miss that bound, so the check can tell
+     - ER-3
+
+A negative control was run by hand: with ``commit_i`` tied high (vectors leave at the set's TLAST),
+``e2e_new_set`` fails on the first vectors of three packets.
+
+The back-to-back test at the detector's pace (ER-4) belongs to the top-level bench, which runs it in the
+64-tone builds.
