@@ -234,7 +234,9 @@ The figures below come from the ``back_to_back`` and ``detector_pace`` tests (``
      - 0 (4x4, 8x8)
      - not run
 
-Every other test passes in both simulators, apart from those listed in ``dv/scripts/known_failures.txt``.
+Every other test passes in both simulators, apart from those listed in ``dv/scripts/known_failures.txt`` and
+``reset``, which fails in the team simulator alone on the ingress's TakeIsOpeningBeat assertion when a
+first-symbol beat is accepted in the first cycle after reset (the values still match the model).
 
 Not covered
 -----------
