@@ -315,7 +315,7 @@ module dh_est_ingress
 
   // Context take at the accepting edge, from flops and the beat's flags, because it reaches the tone map
   // refusal in the same cycle
-  assign take = s_fft_tvalid_i && port_first && user.first && user.train && start_ok_open;
+  assign take = rst_ni && s_fft_tvalid_i && port_first && user.first && user.train && start_ok_open;
 
   // Slot of the symbol at this beat, and the release of the packet's training slots or of this one. The
   // packet mask already holds the slot of a training symbol in progress, so every release is a mask from
