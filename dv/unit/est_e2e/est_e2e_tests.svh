@@ -158,11 +158,11 @@ endtask
 // so that the outer pilots of the 64-tone map (tone 21 from the centre) turn by about 0.13 rad more every
 // symbol, as at 40 ppm in the 1,024-tone map. Beside the bit-exact checks, the hard decisions must get at
 // least 99 % of the bits sent right at 30 dB: a loop that loses lock inverts whole symbols. With slope
-// tracking off the same packet must miss that bound, which shows that the check can tell. Every seventh
+// tracking off the first 120 symbols of the same packet must miss that bound, which shows that the check
+// can tell. Every seventh
 // data tone and both band edges are kept, so that a symbol takes about as many detector cycles as input
 // cycles.
-task automatic long_packet(input bit slope_on);
-  int  n_data = 300;
+task automatic long_packet(input bit slope_on, input int n_data);
   real error_rate;
   hard_check = 1'b1;
   fft_gap_pct = 0;
@@ -190,8 +190,8 @@ task automatic run_test(input string name);
     "e2e_detector_reset": test_e2e_detector_reset();
     "e2e_estimator_reset": test_e2e_estimator_reset();
     "e2e_backpressure": test_e2e_backpressure();
-    "e2e_long": long_packet(1'b1);
-    "e2e_long_slope_off": long_packet(1'b0);
+    "e2e_long": long_packet(1'b1, 300);
+    "e2e_long_slope_off": long_packet(1'b0, 120);
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
