@@ -123,6 +123,25 @@ def tracking_error_deg(estimate, packet):
     return float(np.degrees(np.sqrt(np.mean(left**2)))), float(np.degrees(np.max(np.abs(left))))
 
 
+def loop_residuals_deg(estimate, packet, loop_gain):
+    """Largest residual common phase e0 and largest residual slope e1 at the outermost pilot, in degrees,
+    recovered exactly from the corrected phase and slope of every symbol. Either one past 180 degrees
+    wraps."""
+    phase_shift, slope_shift = loop_gain & 0x1F, (loop_gain >> 8) & 0x1F
+    reach = float(np.max(np.abs(packet.tone_map.pilot_tones - np.mean(packet.tone_map.pilot_tones))))
+    phi = delta = phi_rate = delta_rate = 0
+    largest_e0 = largest_e1 = 0.0
+    for corrected_phase, corrected_slope in zip(estimate["phase"].astype(np.int64), estimate["slope"].astype(np.int64)):
+        e0 = (int(corrected_phase) - (phi + phi_rate) + (1 << 23)) % (1 << 24) - (1 << 23)
+        e1 = (int(corrected_slope) - (delta + delta_rate) + (1 << 23)) % (1 << 24) - (1 << 23)
+        phi_rate = (phi_rate + (e0 >> phase_shift)) % (1 << 24)
+        delta_rate = (delta_rate + (e1 >> slope_shift)) % (1 << 24)
+        phi, delta = int(corrected_phase), int(corrected_slope)
+        largest_e0 = max(largest_e0, abs(e0) * 360.0 / (1 << 24))
+        largest_e1 = max(largest_e1, abs(e1) * reach * 360.0 / (1 << 24))
+    return largest_e0, largest_e1
+
+
 def registers_with(loop_gain=None, slope=True):
     registers = dict(REGISTERS)
     if loop_gain is not None:
@@ -140,8 +159,8 @@ def parse_gain(text):
 # Workers
 
 def mse_job(job):
-    index, snr_db, impair_training = job
-    packet = dh_est_packets.make_packet(index, snr_db, 1, impair_training=impair_training)
+    index, snr_db, impair_training, impairments = job
+    packet = dh_est_packets.make_packet(index, snr_db, 1, impair_training=impair_training, **impairments)
     exact = bit_exact_estimate(packet, REGISTERS)
     floating = dh_est_float_model.estimate(packet.samples, packet.tone_map.entry, REGISTERS)
     data = packet.tone_map.data_tones
@@ -158,9 +177,10 @@ def mse_job(job):
 
 
 def ser_job(job):
-    index, snr_db, variants, n_data, modulation, loop_gain, impair_training = job
+    index, snr_db, variants, n_data, modulation, loop_gain, impair_training, impairments = job
     started = time.process_time()
-    packet = dh_est_packets.make_packet(index, snr_db, n_data, modulation=modulation, impair_training=impair_training)
+    packet = dh_est_packets.make_packet(index, snr_db, n_data, modulation=modulation, impair_training=impair_training,
+                                        **impairments)
     result = {"clipped": packet.clipped}
     for variant in variants:
         if variant == "true":
@@ -177,14 +197,25 @@ def ser_job(job):
 
 
 def sweep_job(job):
-    index, snr_db, gain, n_data, impair_training, with_ser = job
-    packet = dh_est_packets.make_packet(index, snr_db, n_data, impair_training=impair_training)
+    index, snr_db, gain, n_data, impair_training, with_ser, impairments = job
+    packet = dh_est_packets.make_packet(index, snr_db, n_data, impair_training=impair_training, **impairments)
     estimate = bit_exact_estimate(packet, registers_with(gain))
     rms, worst = tracking_error_deg(estimate, packet)
+    e0, e1 = loop_residuals_deg(estimate, packet, gain)
     errors = None
     if with_ser:
         errors = symbol_errors(bit_exact_detect(estimate["h"], estimate["nvar"], estimate["y"], QAM16), packet)
-    return rms, worst, errors
+    return rms, worst, errors, e0, e1
+
+
+def impairments_of(args):
+    return {"cfo_deg": args.cfo_deg, "sfo_ppm": args.sfo_ppm, "walk_deg": args.walk_deg}
+
+
+def describe_impairments(args):
+    timeline = "from the first training symbol" if args.impair_training else "from the first data symbol"
+    return (f"impairments {timeline} (carrier ramp {args.cfo_deg:g} deg a symbol, sampling offset {args.sfo_ppm:g} ppm, "
+            f"phase walk {args.walk_deg:g} deg rms)")
 
 
 def make_pool(args):
@@ -204,14 +235,14 @@ def paired_interval(statistic, count):
 
 def command_mse(args):
     packets = args.packets or MSE_PACKETS
-    timeline = "from the first training symbol" if args.impair_training else "from the first data symbol"
     print(f"Channel MSE on the {len(dh_est_packets.ToneMap().data_tones)} data tones, {packets} packets (channel sets "
-          f"0 to {packets - 1} of SEED_ACCURACY), impairments {timeline}, registers at their reset values")
+          f"0 to {packets - 1} of SEED_ACCURACY), {describe_impairments(args)}, registers at their reset values")
     failures = []
     started = time.time()
     with make_pool(args) as pool:
         for snr_db in args.snr or MSE_SNR_DB:
-            results = pool.map(mse_job, [(index, snr_db, args.impair_training) for index in range(packets)])
+            results = pool.map(mse_job, [(index, snr_db, args.impair_training, impairments_of(args))
+                                         for index in range(packets)])
             for reference in ("true", "training") if args.impair_training else ("true",):
                 exact = np.array([result[f"exact_{reference}"] for result in results])
                 floating = np.array([result[f"float_{reference}"] for result in results])
@@ -243,27 +274,28 @@ def command_mse(args):
 def command_ser(args):
     packets = args.packets or SER_PACKETS
     grid = [float(value) for value in args.grid.split(",")] if args.grid else SER_GRID_DB
-    slope_off_grid = ([float(value) for value in args.slope_off_snr.split(",")] if args.slope_off_snr is not None
-                      else SLOPE_OFF_SNR_DB)
+    slope_off_grid = ([float(value) for value in args.slope_off_snr.split(",") if value]
+                      if args.slope_off_snr is not None else SLOPE_OFF_SNR_DB)
     slope_off_packets = min(packets, args.slope_off_packets or SLOPE_OFF_PACKETS)
     modulation = MODULATIONS[args.modulation]
     loop_gain = parse_gain(args.loop_gain) if args.loop_gain else REGISTERS["loop_gain"]
     n_data = args.symbols or DATA_SYMBOLS
-    timeline = "from the first training symbol" if args.impair_training else "from the first data symbol"
     tones = len(dh_est_packets.ToneMap().data_tones)
     symbols = packets * n_data * tones * N_ANT
     print(f"{MOD_NAMES[modulation]} SER through estimator -> detector (bit-exact models), against the detector on "
           f"the true channel with no phase error: {packets} packets of {n_data} data symbols x {tones} data tones "
-          f"({symbols} symbols per point), grid {grid} dB, LOOP_GAIN 0x{loop_gain:04x}, impairments {timeline}, "
+          f"({symbols} symbols per point), grid {grid} dB, LOOP_GAIN 0x{loop_gain:04x}, {describe_impairments(args)}, "
           f"channels of SEED_ACCURACY, packets of SEED_EST_PACKETS={dh_est_packets.SEED_EST_PACKETS}")
     started = time.time()
     jobs = []
     for snr_db in grid:
         for index in range(packets):
-            jobs.append((index, snr_db, ("estimated", "true"), n_data, modulation, loop_gain, args.impair_training))
+            jobs.append((index, snr_db, ("estimated", "true"), n_data, modulation, loop_gain, args.impair_training,
+                         impairments_of(args)))
     for snr_db in slope_off_grid:
         for index in range(slope_off_packets):
-            jobs.append((index, snr_db, ("slope_off",), n_data, modulation, loop_gain, args.impair_training))
+            jobs.append((index, snr_db, ("slope_off",), n_data, modulation, loop_gain, args.impair_training,
+                         impairments_of(args)))
     with make_pool(args) as pool:
         results = pool.map(ser_job, jobs, chunksize=1)
     cpu = sum(result["cpu"] for result in results)
@@ -317,8 +349,9 @@ def command_ser(args):
                  per_packet=per_packet)
     passed = passed and (slope_off_missed or not slope_off_grid)
     verdict = "PASSED" if passed else "FAILED"
+    slope_off_verdict = ("not run" if not slope_off_grid else "misses" if slope_off_missed else "does not miss")
     print(f"TEST {verdict} (gap {gap:.3f} dB at SER 1e-2, target {TARGET_GAP_DB} dB; slope tracking off "
-          f"{'misses' if slope_off_missed else 'does not miss'})")
+          f"{slope_off_verdict})")
     return 0 if passed else 1
 
 
@@ -328,10 +361,11 @@ def command_sweep(args):
     snr_db = args.snr[0] if args.snr else SWEEP_SNR_DB
     settings = args.gains.split() if args.gains else SWEEP_GAINS.split()
     tones = len(dh_est_packets.ToneMap().data_tones)
-    print(f"LOOP_GAIN sweep at {snr_db:g} dB: {packets} packets of {n_data} data symbols, phase left on the data "
-          f"tones after rotation{', with the 16-QAM SER' if args.with_ser else ''}")
+    impairments = impairments_of(args)
+    print(f"LOOP_GAIN sweep at {snr_db:g} dB: {packets} packets of {n_data} data symbols, {describe_impairments(args)}, "
+          f"phase left on the data tones after rotation{', with the 16-QAM SER' if args.with_ser else ''}")
     started = time.time()
-    jobs = [(index, snr_db, parse_gain(setting), n_data, args.impair_training, args.with_ser)
+    jobs = [(index, snr_db, parse_gain(setting), n_data, args.impair_training, args.with_ser, impairments)
             for setting in settings for index in range(packets)]
     with make_pool(args) as pool:
         results = pool.map(sweep_job, jobs, chunksize=1)
@@ -342,7 +376,10 @@ def command_sweep(args):
         ser = ""
         if args.with_ser:
             ser = f", SER {sum(result[2] for result in chosen) / (packets * n_data * tones * N_ANT):.5f}"
-        print(f"MEASURE est_loop_gain {setting}: phase left rms {rms:.2f} deg, largest {worst:.1f} deg{ser}")
+        e0 = max(result[3] for result in chosen)
+        e1 = max(result[4] for result in chosen)
+        print(f"MEASURE est_loop_gain {setting}: phase left rms {rms:.2f} deg, largest {worst:.1f} deg; largest loop "
+              f"residual e0 {e0:.1f} deg, e1 at the outermost pilot {e1:.1f} deg{ser}")
     print(f"sweep run time {time.time() - started:.0f} s")
     return 0
 
@@ -359,6 +396,9 @@ def main():
         command.add_argument("--impair-training", action="store_true",
                              help="start the impairments at the first training symbol")
         command.add_argument("--snr", type=float, action="append", help="SNR point in dB (repeatable)")
+        command.add_argument("--cfo-deg", type=float, default=dh_est_packets.CFO_STEP_DEG)
+        command.add_argument("--sfo-ppm", type=float, default=dh_est_packets.SFO_PPM)
+        command.add_argument("--walk-deg", type=float, default=dh_est_packets.WALK_RMS_DEG)
         if name == "ser":
             command.add_argument("--grid", help="comma-separated SNR points in dB")
             command.add_argument("--modulation", choices=tuple(MODULATIONS), default="16qam")
