@@ -73,7 +73,8 @@ Pilot values
 ------------
 
 Data symbols of a packet are numbered n = 0, 1, ... in the order in which they arrive, dropped symbols
-included, so n counts every data symbol whose first beat was accepted after the packet's training. Pilot m of
+included, so n counts every data symbol whose first beat was accepted after the packet's training, modulo
+2^16. Pilot m of
 symbol n carries p_m = c x psi:
 
 - c = -1 when bit ((n + z) mod 127) of ``POLARITY_TABLE`` is set, else +1, with z the polarity offset. The

@@ -84,13 +84,16 @@ Contexts
 Channel pass results
   During its scan the channel pass writes each pilot's tone and g_m (``pilot_wr_o``), and at the end of the scan
   pulses ``packet_o.valid`` with N_P, kbar, invQ and b, after which the pilot pass may process that context's
-  symbols. ``set_sent_o`` pulses at the edge that accepts the set's TLAST beat, or at the end of the scan with
-  ``set_empty_o`` for a set with no data tone.
+  symbols. ``gref[r][0]`` is the real part of g_m[r] and ``gref[r][1]`` its imaginary part. With Q = 0 the
+  packet carries invQ = 0 and b = 0, and with N_P = 0 also kbar = 0. ``set_sent_o`` pulses at the edge that
+  accepts the set's TLAST beat, which may come before or after ``packet_o.valid``, or, with ``set_empty_o``, in
+  the cycle after ``packet_o.valid`` for a set with no data tone.
 
 Tone map
   ``tmap_wr`` broadcasts a taken TMAP_DATA write (``we``, index and entry) to the copies. Its index is always the
   TMAP_INDEX register, and each copy shows its entry at that index (``tmap_kind_o``, ``tmap_noise_o``,
-  ``tmap_train_o``) for read-back and the pilot count.
+  ``tmap_train_o``) for read-back and the pilot count, one cycle after the index or the entry changes. The APB
+  setup phase covers that cycle. ``close_o`` pulses one cycle after the edge of the CMD.CLOSE write.
 
 Events
   One pulse per event and cycle from each unit, gathered by the registers into STATUS and the counters.

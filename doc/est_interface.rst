@@ -187,9 +187,17 @@ Outcome of each symbol, decided at its first beat and its last:
 
 A symbol is malformed when a beat's tone index is not the next one (TONE_ORDER), when TLAST comes on a tone
 below ``N_TONES`` - 1, or when tone ``N_TONES`` - 1 arrives without TLAST (TLAST). The tone index of the first
-beat must be 0. Once malformed, a symbol is consumed up to its TLAST beat and dropped, whatever the tone indices
-of the remaining beats. A malformed training symbol makes its packet bad, as a data symbol in training does. A
-malformed data symbol is dropped alone, and the packet goes on. Every dropped symbol counts once in DROPPED.
+beat must be 0. A symbol reports one fault, at its first faulty beat, so a wrong tone index reports TONE_ORDER
+even when TLAST is misplaced too. Once malformed, a symbol is consumed up to its TLAST beat and dropped, whatever
+the tone indices of the remaining beats. Tone order and TLAST are checked on every symbol, including symbols
+dropped from their first beat. A malformed training symbol makes its packet bad, as a data symbol in training
+does. A malformed data symbol is dropped alone, and the packet goes on. Every dropped symbol counts once in
+DROPPED.
+
+A packet that ends before its ``N_LTF``-th training symbol is complete, at a first-symbol beat or a CMD.CLOSE, is
+discarded: its training slots and its context are freed, no set is sent, and no STATUS bit or counter records
+it. A bad packet has already ended, so CMD.CLOSE has no effect on it, and its later symbols count in DROPPED
+only.
 
 When the training symbols of a packet are complete, the packet's set is queued for the channel pass. A data
 symbol is queued for the pilot and data passes when its TLAST beat is accepted. A packet ends at the next
@@ -223,7 +231,8 @@ No ``m_y`` beat of packet P is offered before the TLAST beat of P's set has been
 passed after the TLAST edge. A commit at any edge from the one after the TLAST edge to the ``COMMIT_TIMEOUT``-th
 releases P's vectors from the next cycle. With no commit in that window, P's vectors are released at the
 ``COMMIT_TIMEOUT``-th edge, STATUS.COMMIT_TIMEOUT is set and TIMEOUTS counts up. A ``commit_i`` pulse outside
-that window is ignored. A set that sends no beat (no data tones) releases its packet when the channel pass ends.
+that window is ignored. A set that sends no beat (no data tones) releases its packet when the channel pass ends. A data symbol of a
+tone map without data tones sends no ``m_y`` beat and does not count in SYMBOLS, although its pilot pass runs.
 
 A context is freed when the packet has ended and its last ``m_y`` beat has been accepted (with no data symbols:
 when it has ended and its set has been released). Between symbols of one packet ``m_y`` is idle for at most
@@ -243,19 +252,22 @@ Requests that meet
 
 - A register write and a first-symbol beat at the same edge: the snapshot takes the old value. Snapshotted
   registers are CTRL, TAPS, NOISE_VAR, PILOT_SIGNS, PILOT_CFG and LOOP_GAIN. COMMIT_TIMEOUT is read at the
-  TLAST edge of each set, IRQ_ENABLE at every edge.
+  TLAST edge of each set, so a write at that edge applies from the next set. IRQ_ENABLE is read at every edge.
 - A TMAP_DATA write is refused (PSLVERR, nothing changes, TMAP_INDEX unchanged) while a packet is held: from the
   edge that accepts a first-symbol beat of a packet that takes a context, until every context is free, every
   slot is free and no symbol is in progress at the input. A write at the edge where the last of these ends is
-  refused.
+  refused. The end of a packet's hold follows its last ``m_y`` beat by a few cycles of internal release, so
+  software repeats a refused write until it is taken.
 - A CMD.CLOSE write while a symbol is in progress at the input ends the open packet after that symbol's TLAST
-  beat (the symbol belongs to the packet). Without a symbol in progress it ends the open packet at once.
+  beat (the symbol belongs to the packet). A write at the edge that accepts a symbol's first beat counts as made
+  with that symbol in progress. Without a symbol in progress it ends the open packet at once.
   Without an open packet it has no effect.
 - Two STATUS events in one cycle set both bits. A STATUS write of 1 and an event on the same bit at the same edge
   leave the bit set. Each counter counts every event, so two events of one counter at one edge add two.
 - Slots are taken lowest free index first and freed in any order. A packet's training slots are freed when its
   channel pass has read its last tone, a data symbol's slot when its last tone has been read by the data pass,
-  and a dropped symbol's slot when its TLAST beat is accepted.
+  and a dropped symbol's slot within three cycles after its TLAST beat is accepted. A context that the ingress
+  frees itself (a packet discarded or bad in training) is likewise free within three cycles.
 
 Reset
 -----
@@ -279,7 +291,8 @@ The APB4 completer has no wait states (``pready_o`` is high in every access phas
 byte addresses of 32-bit registers. ``pstrb_i`` and ``pprot_i`` are ignored. Bits not listed read as zero and
 are ignored on write. A write to an unmapped or read-only address, and a write of an illegal value, completes
 with ``pslverr_o`` high and changes nothing. A read of an unmapped address returns zero with ``pslverr_o`` high.
-A register write takes effect at the edge that completes its access phase.
+An address that is not a multiple of four is unmapped. A register write takes effect at the edge that completes
+its access phase.
 
 .. list-table::
    :header-rows: 1
@@ -350,7 +363,7 @@ A register write takes effect at the edge that completes its access phase.
      - TMAP_INDEX
      - RW
      - 0
-     - [TONE_AW-1:0] tone of the next TMAP_DATA access; a value of ``N_TONES`` or more is illegal
+     - [TONE_AW-1:0] tone of the next TMAP_DATA access; a written word of ``N_TONES`` or more is illegal
    * - 0x030
      - TMAP_DATA
      - RW
@@ -409,8 +422,8 @@ A register write takes effect at the edge that completes its access phase.
      - SATURATION
      - RO
      - 0
-     - saturated values: a channel tone with any saturated component, a saturated noise variance, an ``m_y`` beat
-       with any saturated component
+     - saturated values: a data or pilot tone with any saturated component of H, a saturated noise variance, an
+       ``m_y`` beat with any saturated component
    * - 0x05C
      - NO_PILOT
      - RO
