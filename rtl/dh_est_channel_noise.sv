@@ -48,6 +48,7 @@ module dh_est_channel_noise
   logic         [    NSUM_W-1:0] limit;
   logic                          too_large;
   logic                          divide_start;
+  logic                          divide_start_q;
   logic         [QUOTIENT_W-1:0] quotient;
   // The divider's side channel is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -58,7 +59,6 @@ module dh_est_channel_noise
   assign rounded = (NSUM_W'(sum_q >> LOW_SHIFT) + NSUM_W'(count_q)) >> 1;
   assign limit = NSUM_W'(count_q) << QUOTIENT_W;
   assign too_large = (dividend_q >= limit);
-  assign divide_start = (state_q == NOISE_DECIDE) && !too_large_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -127,6 +127,18 @@ module dh_est_channel_noise
     end
   end
 
+  // The divider's start is a register of its own, high in the decide cycle when the quotient fits,
+  // because it selects the divider's first digit over all its remainder bits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      divide_start_q <= 1'b0;
+    end else begin
+      divide_start_q <= (state_q == NOISE_COMPARE) && !too_large;
+    end
+  end
+
+  assign divide_start = divide_start_q;
+
   dh_divider #(
       .DIVIDEND_W(DIVIDEND_W),
       .DIVISOR_W (NCNT_W),
@@ -148,6 +160,7 @@ module dh_est_channel_noise
   assign value_o     = value_q;
   assign saturated_o = saturated_q;
 
+  `DH_ASSERT(DivideStartInDecide, divide_start |-> ((state_q == NOISE_DECIDE) && !too_large_q))
   `DH_ASSERT(StartWhenIdle, start_i |-> (state_q == NOISE_IDLE))
   `DH_ASSERT(DividendFits, divide_start |-> ((dividend_q >> DIVIDEND_W) == '0))
 

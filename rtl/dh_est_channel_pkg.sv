@@ -21,8 +21,8 @@ package dh_est_channel_pkg;
   parameter int unsigned STEPS = N_TONES + HALF_TAPS;
   parameter int unsigned STEP_W = $clog2(STEPS + 1);
   // Cycles from a column's issue to its scaled sum and reciprocal, and on to its H
-  parameter int unsigned SMOOTH_LAT = 7;
-  parameter int unsigned SCALE_LAT = 5;
+  parameter int unsigned SMOOTH_LAT = 8;
+  parameter int unsigned SCALE_LAT = 6;
   parameter int unsigned COLUMN_LAT = SMOOTH_LAT + SCALE_LAT;
   // Entries of the training lookahead buffer
   parameter int unsigned LOOKAHEAD = 4;

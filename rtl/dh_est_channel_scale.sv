@@ -1,10 +1,10 @@
 // Column of weighted sums times the reciprocal, rounded by 2^-SCALE_SHIFT and saturated to 16 bits.
-// The operands are registered first, with a copy of the reciprocal per part. Each part is cut into three
-// 10-bit chunks and the reciprocal into two 9-bit halves, giving six partial products of at most 10 x 10
-// bits. They are added in pairs of one chunk into three terms, the low
-// SCALE_SHIFT bits of the terms are summed with the rounding constant into a carry, and the last stage adds
-// the top bits with that carry and saturates. The pipeline has no control: results follow operands by
-// SCALE_LAT cycles.
+// The operands are registered first, with a copy of the reciprocal per chunk and of the part per
+// reciprocal half. Each part is cut into three 10-bit chunks and each 9-bit reciprocal half into a 5-bit and a 4-bit
+// piece, giving twelve small products that are joined into the six chunk-by-half products in the next
+// stage. Those are added in pairs of one chunk into three terms, the low SCALE_SHIFT bits of the terms are
+// summed with the rounding constant into a carry, and the last stage adds the top bits with that carry and
+// saturates. The pipeline has no control: results follow operands by SCALE_LAT cycles.
 `include "dh_assert.svh"
 
 module dh_est_channel_scale
@@ -27,6 +27,9 @@ module dh_est_channel_scale
   localparam int unsigned N_CHUNKS = 3;
   localparam int unsigned TOP_CHUNK_W = NUM_W - 2 * CHUNK_W;
   localparam int unsigned HALF_W = RECIP_W / 2;
+  localparam int unsigned PIECE_W = 5;
+  // A small product: a chunk (with sign room) times a piece of a reciprocal half
+  localparam int unsigned SP_W = CHUNK_W + PIECE_W + 2;
   // A partial product: a chunk (with sign room) times a reciprocal half
   localparam int unsigned PP_W = CHUNK_W + HALF_W + 2;
   // A term: chunk c times the whole reciprocal, at weight 2^(CHUNK_W c)
@@ -36,24 +39,44 @@ module dh_est_channel_scale
   localparam int unsigned CARRY_W = 2;
   localparam int unsigned N_PARTS = 2 * N_ANT;
 
+  typedef logic signed [SP_W-1:0] sp_t;
+  typedef sp_t [1:0][N_CHUNKS-1:0][1:0] sp_set_t;
   typedef logic signed [PP_W-1:0] pp_t;
   typedef pp_t [N_CHUNKS-1:0][1:0] pp_set_t;
   typedef logic signed [TERM_W-1:0] term_t;
   typedef term_t [N_CHUNKS-1:0] term_set_t;
 
-  function automatic pp_set_t partials(input logic signed [NUM_W-1:0] x,
-                                       input logic [RECIP_W-1:0] y);
-    pp_set_t                 result;
-    logic signed [ HALF_W:0] y_half [       2];
-    logic signed [CHUNK_W:0] chunk  [N_CHUNKS];
-    y_half[0] = {1'b0, y[HALF_W-1:0]};
-    y_half[1] = {1'b0, y[RECIP_W-1:HALF_W]};
-    chunk[0]  = {1'b0, x[CHUNK_W-1:0]};
-    chunk[1]  = {1'b0, x[2*CHUNK_W-1:CHUNK_W]};
-    chunk[2]  = (CHUNK_W + 1)'($signed(x[NUM_W-1:2*CHUNK_W]));
+  // Chunk c of the part (x[h], one copy per half) times piece p of reciprocal half h, at [h][c][p]
+  function automatic sp_set_t small_products(input logic signed [1:0][NUM_W-1:0] x,
+                                             input logic [N_CHUNKS-1:0][RECIP_W-1:0] y);
+    sp_set_t                 result;
+    logic signed [PIECE_W:0] piece  [N_CHUNKS][       2] [2];
+    logic signed [CHUNK_W:0] chunk  [       2][N_CHUNKS];
+    for (int unsigned h = 0; h < 2; h++) begin
+      for (int unsigned c = 0; c < N_CHUNKS; c++) begin
+        piece[c][h][0] = {1'b0, y[c][h*HALF_W+:PIECE_W]};
+        piece[c][h][1] = {2'b0, y[c][h*HALF_W+PIECE_W+:HALF_W-PIECE_W]};
+      end
+      chunk[h][0] = {1'b0, x[h][CHUNK_W-1:0]};
+      chunk[h][1] = {1'b0, x[h][2*CHUNK_W-1:CHUNK_W]};
+      chunk[h][2] = (CHUNK_W + 1)'($signed(x[h][NUM_W-1:2*CHUNK_W]));
+    end
+    for (int unsigned h = 0; h < 2; h++) begin
+      for (int unsigned c = 0; c < N_CHUNKS; c++) begin
+        for (int unsigned p = 0; p < 2; p++) begin
+          result[h][c][p] = SP_W'(chunk[h][c] * piece[c][h][p]);
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // Chunk c times reciprocal half h
+  function automatic pp_set_t partials(input sp_set_t sps);
+    pp_set_t result;
     for (int unsigned c = 0; c < N_CHUNKS; c++) begin
       for (int unsigned h = 0; h < 2; h++) begin
-        result[c][h] = PP_W'(chunk[c] * y_half[h]);
+        result[c][h] = PP_W'(sps[h][c][0]) + (PP_W'(sps[h][c][1]) <<< PIECE_W);
       end
     end
     return result;
@@ -117,6 +140,7 @@ module dh_est_channel_scale
     return {1'b0, IQ_W'(value)};
   endfunction
 
+  sp_set_t   [N_PARTS-1:0]              sp_q;
   pp_set_t   [N_PARTS-1:0]              pp_q;
   term_set_t [N_PARTS-1:0]              term_q;
   term_set_t [N_PARTS-1:0]              term2_q;
@@ -126,27 +150,33 @@ module dh_est_channel_scale
   logic      [N_PARTS-1:0][     IQ_W:0] result;
 
   for (genvar p = 0; p < N_PARTS; p++) begin : g_part
-    logic signed [NUM_W-1:0] operand_q;
-    // Each part takes its own copy of the reciprocal, which would otherwise drive every multiplier
-    (* keep *) logic [RECIP_W-1:0] recip_q;
+    // Each chunk of a part takes its own copy of the reciprocal, and each reciprocal half its own copy of
+    // the part, which would otherwise drive too many multipliers
+    (* keep *) logic signed [1:0][NUM_W-1:0] operand_q;
+    (* keep *) logic [N_CHUNKS-1:0][RECIP_W-1:0] recip_q;
     assign result[p] = saturate(top_sum(term2_q[p], carry_q[p]));
 
     always_ff @(posedge clk_i) begin
       // Stage 0: operands
-      operand_q    <= (p % 2 == 0) ? num_i[p/2].re : num_i[p/2].im;
-      recip_q      <= recip_i;
+      for (int unsigned h = 0; h < 2; h++) begin
+        operand_q[h] <= (p % 2 == 0) ? num_i[p/2].re : num_i[p/2].im;
+      end
+      recip_q      <= {N_CHUNKS{recip_i}};
 
-      // Stage 1: partial products
-      pp_q[p]      <= partials(operand_q, recip_q);
+      // Stage 1: small products
+      sp_q[p]      <= small_products(operand_q, recip_q);
 
-      // Stage 2: chunk terms
+      // Stage 2: partial products
+      pp_q[p]      <= partials(sp_q[p]);
+
+      // Stage 3: chunk terms
       term_q[p]    <= terms(pp_q[p]);
 
-      // Stage 3: low bits
+      // Stage 4: low bits
       term2_q[p]   <= term_q[p];
       carry_q[p]   <= low_carry(term_q[p]);
 
-      // Stage 4: top bits and saturation
+      // Stage 5: top bits and saturation
       result_q[p]  <= result[p][IQ_W-1:0];
       clipped_q[p] <= result[p][IQ_W];
     end

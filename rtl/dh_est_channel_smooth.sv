@@ -35,6 +35,9 @@ module dh_est_channel_smooth
   localparam int unsigned LO_W = 10;
   localparam int unsigned HI_W = PAIR_W - LO_W;
   localparam int unsigned CHUNK_PROD_W = LO_W + TAP_W + 2;
+  // Each tap product is formed from the tap's two nibbles in one stage and joined in the next
+  localparam int unsigned NIBBLE_W = TAP_W / 2;
+  localparam int unsigned NIBBLE_PROD_W = LO_W + NIBBLE_W + 2;
   localparam int unsigned CHUNK_SUM_W = CHUNK_PROD_W + 2;
   localparam int unsigned UPPER_W = NUM_W - LO_W;
   // Stages that carry e to the scaling
@@ -98,20 +101,23 @@ module dh_est_channel_smooth
   // Parts: the real and imaginary part of each antenna
   localparam int unsigned N_PARTS = 2 * N_ANT;
 
-  ls_iq_t      [      WINDOW-1:0][  N_ANT-1:0]            select_q;
-  pair_iq_t    [       N_ANT-1:0][  PAIRS-1:0]            pair_q;
-  chunk_prod_t [     N_PARTS-1:0][  PAIRS-1:0][      1:0] chunk_prod_q;
-  chunk_sum_t  [     N_PARTS-1:0][        1:0][      1:0] pair_prod_q;
-  chunk_sum_t  [     N_PARTS-1:0][        1:0]            chunk_sum_q;
-  num_iq_t     [       N_ANT-1:0]                         num_q;
-  num_iq_t     [       N_ANT-1:0]                         scaled_q;
-  logic        [SHIFT_STAGES-1:0][SHIFT_W-1:0]            shift_q;
-  // One copy of the taps per antenna, so that no tap bit drives every multiplier
-  (* keep *)logic        [       N_ANT-1:0][        3:0][TAP_W-1:0] taps_copy_q;
+  ls_iq_t      [      WINDOW-1:0][  N_ANT-1:0]                                    select_q;
+  pair_iq_t    [       N_ANT-1:0][  PAIRS-1:0]                                    pair_q;
+  logic signed [     N_PARTS-1:0][  PAIRS-1:0][      1:0][1:0][NIBBLE_PROD_W-1:0] nibble_prod_q;
+  chunk_prod_t [     N_PARTS-1:0][  PAIRS-1:0][      1:0]                         chunk_prod_q;
+  logic        [     RECIP_W-1:0]                                                 recip;
+  logic        [     RECIP_W-1:0]                                                 recip_q;
+  chunk_sum_t  [     N_PARTS-1:0][        1:0][      1:0]                         pair_prod_q;
+  chunk_sum_t  [     N_PARTS-1:0][        1:0]                                    chunk_sum_q;
+  num_iq_t     [       N_ANT-1:0]                                                 num_q;
+  num_iq_t     [       N_ANT-1:0]                                                 scaled_q;
+  logic        [SHIFT_STAGES-1:0][SHIFT_W-1:0]                                    shift_q;
+  // One copy of the taps per part, so that no tap bit drives every multiplier
+  (* keep *)logic        [     N_PARTS-1:0][        3:0][TAP_W-1:0]                         taps_copy_q;
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned r = 0; r < N_ANT; r++) begin
-      taps_copy_q[r] <= taps_i;
+    for (int unsigned p = 0; p < N_PARTS; p++) begin
+      taps_copy_q[p] <= taps_i;
     end
   end
 
@@ -142,23 +148,35 @@ module dh_est_channel_smooth
       end
     end
 
-    // Stage 2: tap products of the low (unsigned) and high (signed) chunk of every pair
+    // Stage 2: products of the tap's nibbles and the low (unsigned) and high (signed) chunk of every pair
     for (int unsigned p = 0; p < N_PARTS; p++) begin
       for (int unsigned i = 0; i < PAIRS; i++) begin
         logic signed [PAIR_W-1:0] value;
-        logic signed [   TAP_W:0] tap;
         logic signed [    LO_W:0] low;
         logic signed [  HI_W-1:0] high;
         value = part_of(pair_q[p/2][i], p);
-        tap   = $signed({1'b0, taps_copy_q[p/2][i]});
         low   = $signed({1'b0, value[LO_W-1:0]});
         high  = value[PAIR_W-1:LO_W];
-        chunk_prod_q[p][i][0] <= CHUNK_PROD_W'(low * tap);
-        chunk_prod_q[p][i][1] <= CHUNK_PROD_W'(high * tap);
+        for (int unsigned n = 0; n < 2; n++) begin
+          logic signed [NIBBLE_W:0] nibble;
+          nibble = $signed({1'b0, taps_copy_q[p][i][n*NIBBLE_W+:NIBBLE_W]});
+          nibble_prod_q[p][i][0][n] <= NIBBLE_PROD_W'(low * nibble);
+          nibble_prod_q[p][i][1][n] <= NIBBLE_PROD_W'(high * nibble);
+        end
       end
     end
 
-    // Stage 3: pairs of products, chunk by chunk
+    // Stage 3: tap products
+    for (int unsigned p = 0; p < N_PARTS; p++) begin
+      for (int unsigned i = 0; i < PAIRS; i++) begin
+        for (int unsigned c = 0; c < 2; c++) begin
+          chunk_prod_q[p][i][c] <= CHUNK_PROD_W'($signed(nibble_prod_q[p][i][c][0])) +
+              (CHUNK_PROD_W'($signed(nibble_prod_q[p][i][c][1])) <<< NIBBLE_W);
+        end
+      end
+    end
+
+    // Stage 4: pairs of products, chunk by chunk
     for (int unsigned p = 0; p < N_PARTS; p++) begin
       for (int unsigned h = 0; h < 2; h++) begin
         for (int unsigned c = 0; c < 2; c++) begin
@@ -168,14 +186,14 @@ module dh_est_channel_smooth
       end
     end
 
-    // Stage 4: chunk sums
+    // Stage 5: chunk sums
     for (int unsigned p = 0; p < N_PARTS; p++) begin
       for (int unsigned c = 0; c < 2; c++) begin
         chunk_sum_q[p][c] <= pair_prod_q[p][0][c] + pair_prod_q[p][1][c];
       end
     end
 
-    // Stage 5: N = high 2^LO_W + low, the low chunk's own bits passed through
+    // Stage 6: N = high 2^LO_W + low, the low chunk's own bits passed through
     for (int unsigned p = 0; p < N_PARTS; p++) begin
       logic signed [NUM_W-1:0] sum;
       sum[LO_W-1:0]     = chunk_sum_q[p][0][LO_W-1:0];
@@ -187,7 +205,7 @@ module dh_est_channel_smooth
       end
     end
 
-    // Stage 6: scale by 2^e, which cannot overflow because D 2^e < 2^11
+    // Stage 7: scale by 2^e, which cannot overflow because D 2^e < 2^11
     for (int unsigned r = 0; r < N_ANT; r++) begin
       scaled_q[r].re <= num_q[r].re <<< shift_q[SHIFT_STAGES-1];
       scaled_q[r].im <= num_q[r].im <<< shift_q[SHIFT_STAGES-1];
@@ -210,8 +228,15 @@ module dh_est_channel_smooth
       .remainder_i(first_remainder_q),
       .digit_i    (first_digit_q),
       .exact_i    (centre_q.exact),
-      .recip_o    (recip_o)
+      .recip_o    (recip)
   );
+
+  // The reciprocal waits a cycle for the tap products' second stage
+  always_ff @(posedge clk_i) begin
+    recip_q <= recip;
+  end
+
+  assign recip_o = recip_q;
 
   // Checks
   logic [SMOOTH_LAT-2:0] issued_q;

@@ -1,7 +1,8 @@
 // The channel pass's copy of the tone map (KIND and TRAIN), with its data tone count.
 // The copy is a reset register array rather than a RAM, because the tone map must read as all null after
 // reset and it is read at two indices at once (the scan and the register read-back). Both reads are
-// registered, and the data tone count follows every write using the entry it replaces.
+// registered. The data tone count follows every write a cycle late, from the kind of the entry it replaces,
+// which is read at the write's edge so that no count waits for the index select.
 `include "dh_assert.svh"
 
 module dh_est_channel_tmap
@@ -30,13 +31,14 @@ module dh_est_channel_tmap
 
   entry_t        [N_TONES-1:0] map_q;
   entry_t                      written;
-  dh_est_kind_e                replaced_kind;
+  logic                        count_we_q;
+  logic                        written_data_q;
+  logic                        replaced_data_q;
   entry_t                      scan_q;
   dh_est_train_e               readback_q;
   logic          [  TONE_AW:0] n_data_q;
 
   assign written = '{train: tmap_wr_i.entry.train, kind: tmap_wr_i.entry.kind};
-  assign replaced_kind = map_q[tmap_wr_i.index].kind;
 
   // Entries
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -51,10 +53,19 @@ module dh_est_channel_tmap
   // Data tone count
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      n_data_q <= '0;
-    end else if (tmap_wr_i.we) begin
-      n_data_q <= n_data_q + (TONE_AW + 1)'(written.kind == DH_EST_KIND_DATA)
-          - (TONE_AW + 1)'(replaced_kind == DH_EST_KIND_DATA);
+      count_we_q      <= 1'b0;
+      written_data_q  <= 1'b0;
+      replaced_data_q <= 1'b0;
+      n_data_q        <= '0;
+    end else begin
+      count_we_q <= tmap_wr_i.we;
+      if (tmap_wr_i.we) begin
+        written_data_q  <= (written.kind == DH_EST_KIND_DATA);
+        replaced_data_q <= (map_q[tmap_wr_i.index].kind == DH_EST_KIND_DATA);
+      end
+      if (count_we_q) begin
+        n_data_q <= n_data_q + (TONE_AW + 1)'(written_data_q) - (TONE_AW + 1)'(replaced_data_q);
+      end
     end
   end
 

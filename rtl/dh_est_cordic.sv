@@ -3,6 +3,9 @@
 // iteration per stage after a stage that folds the operand into the first quadrant range. An operation can
 // enter in every cycle and leaves CORDIC_LAT cycles later from the last iteration's registers, with its tag.
 // The datapath is IN_W + 2 bits wide, enough for the CORDIC gain on a full-scale operand in any direction.
+// Every add is split in two halves with the upper half formed for both carries, and each stage's direction
+// is decided at the end of the stage before, in register copies for each coordinate, so no carry chain
+// runs the full width and no select spans a whole stage.
 `include "dh_assert.svh"
 
 module dh_est_cordic
@@ -45,21 +48,26 @@ module dh_est_cordic
 
   // Stage s holds the operand after s iterations
   logic   [     STAGES-1:0]              valid_q;
-  logic   [CORDIC_ITER-1:0]              vectoring;
+  logic   [CORDIC_ITER-2:0]              vectoring;
   coord_t [     STAGES-1:0]              x_q;
   coord_t [     STAGES-1:0]              y_q;
   logic   [     STAGES-1:0][ANGLE_W-1:0] z_q;
   logic   [     STAGES-1:0][  TAG_W-1:0] tag_q;
+  // Direction of each stage's iteration (counter-clockwise when set), in copies for each coordinate
+  localparam int unsigned DIR_COPIES = 4;
+  (* keep *)logic   [CORDIC_ITER-1:0][DIR_COPIES-1:0] dir_x_q;
+  (* keep *)logic   [CORDIC_ITER-1:0][DIR_COPIES-1:0] dir_y_q;
+  (* keep *)logic   [CORDIC_ITER-1:0][DIR_COPIES-1:0] dir_z_q;
 
   // Quadrant fold
-  logic   [    ANGLE_W-1:0]              angle_round;
-  logic   [            1:0]              quadrant;
-  logic   [    ANGLE_W-1:0]              residual;
-  coord_t                                x_in;
-  coord_t                                y_in;
-  coord_t                                x_fold;
-  coord_t                                y_fold;
-  logic   [    ANGLE_W-1:0]              z_fold;
+  logic   [    ANGLE_W-1:0]                 angle_round;
+  logic   [            1:0]                 quadrant;
+  logic   [    ANGLE_W-1:0]                 residual;
+  coord_t                                   x_in;
+  coord_t                                   y_in;
+  coord_t                                   x_fold;
+  coord_t                                   y_fold;
+  logic   [    ANGLE_W-1:0]                 z_fold;
 
   assign x_in = OUT_W'(in_x_i);
   assign y_in = OUT_W'(in_y_i);
@@ -72,34 +80,59 @@ module dh_est_cordic
     {(ANGLE_W - QUARTER_SHIFT + 1) {~angle_round[QUARTER_SHIFT-1]}}, angle_round[QUARTER_SHIFT-2:0]
   };
 
+  // Sum a + b + carry_in as two halves, the upper one formed for both carries of the lower
+  function automatic coord_t split_add_coord(input coord_t a, input coord_t b,
+                                             input logic carry_in);
+    localparam int unsigned LOW_W = OUT_W / 2;
+    localparam int unsigned HIGH_W = OUT_W - LOW_W;
+    logic [LOW_W:0] low;
+    logic [HIGH_W-1:0] high_0;
+    logic [HIGH_W-1:0] high_1;
+    low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]} + (LOW_W + 1)'(carry_in);
+    high_0 = a[OUT_W-1:LOW_W] + b[OUT_W-1:LOW_W];
+    high_1 = a[OUT_W-1:LOW_W] + b[OUT_W-1:LOW_W] + 1'b1;
+    return {low[LOW_W] ? high_1 : high_0, low[LOW_W-1:0]};
+  endfunction
+
+  // The fold swaps the coordinates for quarter turns 1 and 3 and negates as ~v + 1
+  logic swap;
+  logic negate_x;
+  logic negate_y;
+  logic fold_vectoring;
+
+  assign fold_vectoring = VECTORING && in_vectoring_i;
+
   always_comb begin
-    x_fold = x_in;
-    y_fold = y_in;
-    z_fold = '0;
-    if (VECTORING && in_vectoring_i) begin
+    swap     = 1'b0;
+    negate_x = 1'b0;
+    negate_y = 1'b0;
+    z_fold   = '0;
+    if (fold_vectoring) begin
       if (in_x_i < 0) begin
-        x_fold = -x_in;
-        y_fold = -y_in;
-        z_fold = HALF_TURN;
+        negate_x = 1'b1;
+        negate_y = 1'b1;
+        z_fold   = HALF_TURN;
       end
     end else begin
       z_fold = residual;
       unique case (quadrant)
         2'd1: begin
-          x_fold = -y_in;
-          y_fold = x_in;
+          swap     = 1'b1;
+          negate_x = 1'b1;
         end
         2'd2: begin
-          x_fold = -x_in;
-          y_fold = -y_in;
+          negate_x = 1'b1;
+          negate_y = 1'b1;
         end
         2'd3: begin
-          x_fold = y_in;
-          y_fold = -x_in;
+          swap     = 1'b1;
+          negate_y = 1'b1;
         end
         default: ;
       endcase
     end
+    x_fold = split_add_coord((swap ? y_in : x_in) ^ {OUT_W{negate_x}}, '0, negate_x);
+    y_fold = split_add_coord((swap ? x_in : y_in) ^ {OUT_W{negate_y}}, '0, negate_y);
   end
 
   // Valid chain
@@ -111,25 +144,32 @@ module dh_est_cordic
     end
   end
 
-  // Fold stage
+  // Fold stage. Vectoring drives y to zero, rotation drives z to zero.
+  logic fold_direction;
+
+  assign fold_direction = fold_vectoring ? y_fold[OUT_W-1] : !z_fold[ANGLE_W-1];
+
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
-      x_q[0]   <= x_fold;
-      y_q[0]   <= y_fold;
-      z_q[0]   <= z_fold;
-      tag_q[0] <= in_tag_i;
+      x_q[0]     <= x_fold;
+      y_q[0]     <= y_fold;
+      z_q[0]     <= z_fold;
+      tag_q[0]   <= in_tag_i;
+      dir_x_q[0] <= {DIR_COPIES{fold_direction}};
+      dir_y_q[0] <= {DIR_COPIES{fold_direction}};
+      dir_z_q[0] <= {DIR_COPIES{fold_direction}};
     end
   end
 
-  // Mode of each stage's operation
+  // Mode of each stage's operation, read by the direction of the stage after it
   if (VECTORING) begin : g_mode
-    logic [CORDIC_ITER-1:0] vectoring_q;
+    logic [CORDIC_ITER-2:0] vectoring_q;
 
     always_ff @(posedge clk_i) begin
       if (in_valid_i) begin
         vectoring_q[0] <= in_vectoring_i;
       end
-      for (int i = 0; i + 1 < CORDIC_ITER; i++) begin
+      for (int i = 0; i + 2 < CORDIC_ITER; i++) begin
         if (valid_q[i]) begin
           vectoring_q[i+1] <= vectoring_q[i];
         end
@@ -142,29 +182,83 @@ module dh_est_cordic
   end
 
   // Iterations
+  localparam int unsigned COORD_LOW_W = OUT_W / 2;
+  localparam int unsigned ANGLE_LOW_W = ANGLE_W / 2;
+
   for (genvar i = 0; i < CORDIC_ITER; i++) begin : g_iter
     localparam logic [ANGLE_W-1:0] ATAN = cordic_atan(i);
 
-    logic   counter_clockwise;
     coord_t x_shift;
     coord_t y_shift;
+    coord_t x_operand;
+    coord_t y_operand;
+    logic [ANGLE_W-1:0] z_operand;
+    coord_t x_next;
+    coord_t y_next;
+    logic [ANGLE_W-1:0] z_next;
+    // Halves of each sum, the upper one for both carries of the lower, kept apart so that synthesis
+    // does not rebuild the upper one behind the lower one's carry
+    (* keep *) logic [COORD_LOW_W:0] x_low;
+    (* keep *) logic [OUT_W-COORD_LOW_W-1:0] x_high_0;
+    (* keep *) logic [OUT_W-COORD_LOW_W-1:0] x_high_1;
+    (* keep *) logic [COORD_LOW_W:0] y_low;
+    (* keep *) logic [OUT_W-COORD_LOW_W-1:0] y_high_0;
+    (* keep *) logic [OUT_W-COORD_LOW_W-1:0] y_high_1;
+    (* keep *) logic [ANGLE_LOW_W:0] z_low;
+    (* keep *) logic [ANGLE_W-ANGLE_LOW_W-1:0] z_high_0;
+    (* keep *) logic [ANGLE_W-ANGLE_LOW_W-1:0] z_high_1;
 
-    // Vectoring drives y to zero, rotation drives z to zero
-    assign counter_clockwise = vectoring[i] ? y_q[i][OUT_W-1] : !z_q[i][ANGLE_W-1];
+    // x' = x - d asr(y, i), y' = y + d asr(x, i), z' = z - d atan_i, with a subtraction as ~b + 1. Each
+    // direction copy drives a quarter of its coordinate.
     assign x_shift = x_q[i] >>> i;
     assign y_shift = y_q[i] >>> i;
+
+    for (genvar b = 0; b < OUT_W; b++) begin : g_operand
+      assign x_operand[b] = y_shift[b] ^ dir_x_q[i][b*DIR_COPIES/OUT_W];
+      assign y_operand[b] = x_shift[b] ^ !dir_y_q[i][b*DIR_COPIES/OUT_W];
+    end
+
+    for (genvar b = 0; b < ANGLE_W; b++) begin : g_angle_operand
+      assign z_operand[b] = ATAN[b] ^ dir_z_q[i][b*DIR_COPIES/ANGLE_W];
+    end
+
+    assign x_low = {1'b0, x_q[i][COORD_LOW_W-1:0]} + {1'b0, x_operand[COORD_LOW_W-1:0]}
+        + (COORD_LOW_W + 1)'(dir_x_q[i][0]);
+    assign x_high_0 = x_q[i][OUT_W-1:COORD_LOW_W] + x_operand[OUT_W-1:COORD_LOW_W];
+    assign x_high_1 = x_q[i][OUT_W-1:COORD_LOW_W] + x_operand[OUT_W-1:COORD_LOW_W] + 1'b1;
+    assign x_next = {x_low[COORD_LOW_W] ? x_high_1 : x_high_0, x_low[COORD_LOW_W-1:0]};
+
+    assign y_low = {1'b0, y_q[i][COORD_LOW_W-1:0]} + {1'b0, y_operand[COORD_LOW_W-1:0]}
+        + (COORD_LOW_W + 1)'(!dir_y_q[i][0]);
+    assign y_high_0 = y_q[i][OUT_W-1:COORD_LOW_W] + y_operand[OUT_W-1:COORD_LOW_W];
+    assign y_high_1 = y_q[i][OUT_W-1:COORD_LOW_W] + y_operand[OUT_W-1:COORD_LOW_W] + 1'b1;
+    assign y_next = {y_low[COORD_LOW_W] ? y_high_1 : y_high_0, y_low[COORD_LOW_W-1:0]};
+
+    assign z_low = {1'b0, z_q[i][ANGLE_LOW_W-1:0]} + {1'b0, z_operand[ANGLE_LOW_W-1:0]}
+        + (ANGLE_LOW_W + 1)'(dir_z_q[i][0]);
+    assign z_high_0 = z_q[i][ANGLE_W-1:ANGLE_LOW_W] + z_operand[ANGLE_W-1:ANGLE_LOW_W];
+    assign z_high_1 = z_q[i][ANGLE_W-1:ANGLE_LOW_W] + z_operand[ANGLE_W-1:ANGLE_LOW_W] + 1'b1;
+    assign z_next = {z_low[ANGLE_LOW_W] ? z_high_1 : z_high_0, z_low[ANGLE_LOW_W-1:0]};
 
     always_ff @(posedge clk_i) begin
       if (valid_q[i]) begin
         tag_q[i+1] <= tag_q[i];
-        if (counter_clockwise) begin
-          x_q[i+1] <= x_q[i] - y_shift;
-          y_q[i+1] <= y_q[i] + x_shift;
-          z_q[i+1] <= z_q[i] - ATAN;
-        end else begin
-          x_q[i+1] <= x_q[i] + y_shift;
-          y_q[i+1] <= y_q[i] - x_shift;
-          z_q[i+1] <= z_q[i] + ATAN;
+        x_q[i+1]   <= x_next;
+        y_q[i+1]   <= y_next;
+        z_q[i+1]   <= z_next;
+      end
+    end
+
+    if (i + 1 < CORDIC_ITER) begin : g_next_direction
+      logic direction;
+
+      assign direction = vectoring[i] ? y_next[OUT_W-1] : !z_next[ANGLE_W-1];
+
+      always_ff @(posedge clk_i) begin
+        if (valid_q[i]) begin
+          dir_x_q[i+1] <= {DIR_COPIES{direction}};
+          dir_y_q[i+1] <= {DIR_COPIES{direction}};
+          dir_z_q[i+1] <= {DIR_COPIES{direction}};
         end
       end
     end

@@ -54,8 +54,9 @@ module dh_est_phase
   // Angle products are split at bit 12 of the angle, to keep each multiplier short
   localparam int unsigned DK_W = TONE_AW + 1;
   localparam int unsigned TERM_W = ANGLE_W + DK_W;
-  localparam int unsigned HALF_W = 12;
-  localparam int unsigned HALF_PROD_W = HALF_W + 1 + DK_W;
+  localparam int unsigned PIECE_ANGLE_W = 8;
+  localparam int unsigned ANGLE_PROD_W = PIECE_ANGLE_W + 1 + DK_W;
+  localparam int unsigned TERM_LOW_W = 2 * PIECE_ANGLE_W + 1 + DK_W;
 
   // Slope estimate: T in a split accumulator, T invQ from six slices, then the rounding shift
   localparam int unsigned T_W = TERM_W + PILOT_IDX_W;
@@ -64,6 +65,8 @@ module dh_est_phase
   localparam int unsigned CHUNK_W = 13;
   localparam int unsigned INVQ_LO_W = 10;
   localparam int unsigned SLICE_W = CHUNK_W + INVQ_LO_W + 2;
+  localparam int unsigned PIECE_W = 5;
+  localparam int unsigned PIECE_PROD_W = CHUNK_W + PIECE_W + 2;
   localparam int unsigned CHUNK_PROD_W = CHUNK_W + INVQ_W + 1;
   localparam int unsigned GAIN_PROD_W = T_W + INVQ_W + 1;
   localparam int unsigned UPPER_W = GAIN_PROD_W - CHUNK_W;
@@ -71,7 +74,7 @@ module dh_est_phase
   localparam int unsigned LOW_W = LOW_SPLIT + CHUNK_W + 1;
   localparam int unsigned GAIN_PRE_SHIFT = 17;
   localparam int unsigned GAIN_SHIFTED_W = GAIN_PROD_W - GAIN_PRE_SHIFT;
-  localparam int unsigned GAIN_STAGES = 8;
+  localparam int unsigned GAIN_STAGES = 10;
   localparam int unsigned SYMBOL_W = 16;
 
   typedef logic signed [CORR_W-1:0] corr_t;
@@ -80,7 +83,7 @@ module dh_est_phase
   typedef logic signed [ROT_W-1:0] rot_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [DK_W-1:0] dk_t;
-  typedef logic signed [HALF_PROD_W-1:0] half_prod_t;
+  typedef logic signed [ANGLE_PROD_W-1:0] angle_prod_t;
   typedef logic signed [SLICE_W-1:0] slice_t;
   typedef logic signed [CHUNK_PROD_W-1:0] chunk_prod_t;
   typedef logic [ANGLE_W-1:0] angle_t;
@@ -105,6 +108,7 @@ module dh_est_phase
     ST_ANGLES,
     ST_SLOPE,
     ST_GAIN,
+    ST_ADD,
     ST_UPDATE,
     ST_SEND
   } state_e;
@@ -143,7 +147,7 @@ module dh_est_phase
   logic [PILOT_CNT_W-1:0] n_pilots;
   logic [KBAR_W-1:0] sym_kbar_q;
   logic sym_q_zero_q;
-  // invQ for each of the six slice multipliers, kept apart by synthesis so that none drives them all
+  // invQ for the multipliers of each chunk of T, kept apart by synthesis so that none drives them all
   (* keep *) logic [2:0][INVQ_W-1:0] sym_inv_q_q;
   logic [QBITS_W-1:0] sym_q_bits_q;
   logic slope_en_q;
@@ -179,15 +183,20 @@ module dh_est_phase
   norm_t r1_re_q;
   norm_t r1_im_q;
   logic r1_minus_q;
-  (* keep *) dk_t r1_dk_q;
-  (* keep *) dk_t r1_dk_hi_q;
+  (* keep *) dk_t [2:0] r1_dk_q;
   logic r2_valid_q;
   logic [PILOT_IDX_W-1:0] r2_index_q;
   pilot_t r2_re_q;
   pilot_t r2_im_q;
   dk_t r2_dk_q;
-  half_prod_t r2_beta_lo_q;
-  logic [HALF_W-1:0] r2_beta_hi_q;
+  angle_prod_t [2:0] r2_beta_q;
+  logic r2b_valid_q;
+  logic [PILOT_IDX_W-1:0] r2b_index_q;
+  pilot_t r2b_re_q;
+  pilot_t r2b_im_q;
+  dk_t r2b_dk_q;
+  angle_t r2b_base_q;
+  angle_t r2b_beta_q;
   logic r3_valid_q;
   logic [PILOT_IDX_W-1:0] r3_index_q;
   pilot_t r3_re_q;
@@ -231,11 +240,12 @@ module dh_est_phase
   // Slope estimate
   logic t1_valid_q;
   logic signed [ANGLE_W-1:0] t1_theta_q;
-  (* keep *) dk_t t1_dk_q;
-  (* keep *) dk_t t1_dk_hi_q;
+  (* keep *) dk_t [2:0] t1_dk_q;
   logic t2_valid_q;
-  half_prod_t t2_lo_q;
-  logic signed [TERM_W-HALF_W-1:0] t2_hi_q;
+  angle_prod_t [2:0] t2_piece_q;
+  logic t2b_valid_q;
+  logic signed [TERM_LOW_W-1:0] t2b_low_q;
+  angle_prod_t t2b_high_q;
   logic t3_valid_q;
   logic signed [TERM_W-1:0] t3_term_q;
   logic [ACC_LO_W-1:0] acc_lo_q;
@@ -245,6 +255,8 @@ module dh_est_phase
   logic slope_done;
   logic signed [T_W-1:0] t_sum;
   logic [GAIN_STAGES-1:0] gain_pipe_q;
+  (* keep *) logic [3:0][T_W-1:0] g0_t_q;
+  logic signed [2:0][3:0][PIECE_PROD_W-1:0] g1_piece_q;
   slice_t [2:0][1:0] g1_slice_q;
   chunk_prod_t [2:0] g2_chunk_q;
   logic signed [UPPER_W-1:0] g3_upper_q;
@@ -266,6 +278,10 @@ module dh_est_phase
   angle_t slope_new;
   angle_t phase_rate_new;
   angle_t slope_rate_new;
+  angle_t phase_new_q;
+  angle_t slope_new_q;
+  angle_t phase_rate_new_q;
+  angle_t slope_rate_new_q;
   dh_est_phase_ev_t ev_q;
 
   // Output register
@@ -331,16 +347,19 @@ module dh_est_phase
         next_neg_phase_q[ctx_take_id_i] <= '0;
         next_slope_q[ctx_take_id_i]     <= '0;
       end
-      if (state_q == ST_SEND) begin
-        next_phase_q[sym_ctx_q]     <= phase_q[sym_ctx_q] + phase_rate_q[sym_ctx_q];
-        next_neg_phase_q[sym_ctx_q] <= '0 - phase_q[sym_ctx_q] - phase_rate_q[sym_ctx_q];
-        next_slope_q[sym_ctx_q]     <= slope_q[sym_ctx_q] + slope_rate_q[sym_ctx_q];
+      // Each context forms its own prediction, so no sum waits for the context select
+      for (int c = 0; c < N_CTX; c++) begin
+        if (state_q == ST_SEND && sym_ctx_q == 1'(c)) begin
+          next_phase_q[c]     <= phase_q[c] + phase_rate_q[c];
+          next_neg_phase_q[c] <= '0 - phase_q[c] - phase_rate_q[c];
+          next_slope_q[c]     <= slope_q[c] + slope_rate_q[c];
+        end
       end
       if (state_q == ST_UPDATE) begin
-        phase_q[sym_ctx_q]      <= phase_new;
-        slope_q[sym_ctx_q]      <= slope_new;
-        phase_rate_q[sym_ctx_q] <= phase_rate_new;
-        slope_rate_q[sym_ctx_q] <= slope_rate_new;
+        phase_q[sym_ctx_q]      <= phase_new_q;
+        slope_q[sym_ctx_q]      <= slope_new_q;
+        phase_rate_q[sym_ctx_q] <= phase_rate_new_q;
+        slope_rate_q[sym_ctx_q] <= slope_rate_new_q;
       end
     end
   end
@@ -403,7 +422,7 @@ module dh_est_phase
       unique case (state_q)
         ST_IDLE: begin
           if (take) begin
-            state_q <= front_no_pilots_q ? ST_UPDATE : ST_DEROTATE;
+            state_q <= front_no_pilots_q ? ST_ADD : ST_DEROTATE;
           end
         end
         ST_DEROTATE: begin
@@ -413,7 +432,7 @@ module dh_est_phase
         end
         ST_ANGLES: begin
           if (common_valid_q) begin
-            state_q <= sum_zero_q ? ST_UPDATE : ST_SLOPE;
+            state_q <= sum_zero_q ? ST_ADD : ST_SLOPE;
           end
         end
         ST_SLOPE: begin
@@ -423,16 +442,17 @@ module dh_est_phase
         end
         ST_GAIN: begin
           if (gain_pipe_q[GAIN_STAGES-1]) begin
-            state_q <= ST_UPDATE;
+            state_q <= ST_ADD;
           end
         end
+        ST_ADD: state_q <= ST_UPDATE;
         ST_UPDATE: state_q <= ST_SEND;
         ST_SEND: begin
           if (rot_free) begin
             state_q <= ST_IDLE;
           end
         end
-        default:   state_q <= ST_IDLE;
+        default: state_q <= ST_IDLE;
       endcase
     end
   end
@@ -468,11 +488,13 @@ module dh_est_phase
       sign_index_q  <= '0;
       r1_valid_q    <= 1'b0;
       r2_valid_q    <= 1'b0;
+      r2b_valid_q   <= 1'b0;
       r3_valid_q    <= 1'b0;
     end else begin
-      r1_valid_q <= (state_q == ST_DEROTATE);
-      r2_valid_q <= r1_valid_q;
-      r3_valid_q <= r2_valid_q;
+      r1_valid_q  <= (state_q == ST_DEROTATE);
+      r2_valid_q  <= r1_valid_q;
+      r2b_valid_q <= r2_valid_q;
+      r3_valid_q  <= r2b_valid_q;
       if (take) begin
         issue_count_q <= '0;
         sign_index_q  <= sign_start;
@@ -489,23 +511,32 @@ module dh_est_phase
       r1_re_q    <= NORM_W'(corr_re >>> norm_shift);
       r1_im_q    <= NORM_W'(corr_im >>> norm_shift);
       r1_minus_q <= polarity_minus ^ pilot_signs_q[sign_index_q];
-      r1_dk_q    <= corr_dk;
-      r1_dk_hi_q <= corr_dk;
+      r1_dk_q    <= {3{corr_dk}};
     end
+    // delta_p (k_m - kbar) modulo 2^24 from the three bytes of delta_p, then beta_m in two steps
     if (r1_valid_q) begin
-      r2_index_q   <= r1_index_q;
-      r2_re_q      <= r1_minus_q ? -PILOT_W'(r1_re_q) : PILOT_W'(r1_re_q);
-      r2_im_q      <= r1_minus_q ? -PILOT_W'(r1_im_q) : PILOT_W'(r1_im_q);
-      r2_dk_q      <= r1_dk_q;
-      r2_beta_lo_q <= $signed({1'b0, slope_pred_q[HALF_W-1:0]}) * r1_dk_q;
-      r2_beta_hi_q <= HALF_W'($signed({1'b0, slope_pred_q[ANGLE_W-1:HALF_W]}) * r1_dk_hi_q);
+      r2_index_q <= r1_index_q;
+      r2_re_q    <= r1_minus_q ? -PILOT_W'(r1_re_q) : PILOT_W'(r1_re_q);
+      r2_im_q    <= r1_minus_q ? -PILOT_W'(r1_im_q) : PILOT_W'(r1_im_q);
+      r2_dk_q    <= r1_dk_q[0];
+      for (int b = 0; b < 3; b++) begin
+        r2_beta_q[b] <= $signed({1'b0, slope_pred_q[b*PIECE_ANGLE_W+:PIECE_ANGLE_W]}) * r1_dk_q[b];
+      end
     end
     if (r2_valid_q) begin
-      r3_index_q <= r2_index_q;
-      r3_re_q    <= r2_re_q;
-      r3_im_q    <= r2_im_q;
-      r3_dk_q    <= r2_dk_q;
-      r3_angle_q <= neg_phase_pred_q - ANGLE_W'(r2_beta_lo_q) - {r2_beta_hi_q, HALF_W'(0)};
+      r2b_index_q <= r2_index_q;
+      r2b_re_q <= r2_re_q;
+      r2b_im_q <= r2_im_q;
+      r2b_dk_q <= r2_dk_q;
+      r2b_base_q <= neg_phase_pred_q - ANGLE_W'(r2_beta_q[0]);
+      r2b_beta_q  <= (ANGLE_W'(r2_beta_q[1]) << PIECE_ANGLE_W) + (ANGLE_W'(r2_beta_q[2]) << (2 * PIECE_ANGLE_W));
+    end
+    if (r2b_valid_q) begin
+      r3_index_q <= r2b_index_q;
+      r3_re_q    <= r2b_re_q;
+      r3_im_q    <= r2b_im_q;
+      r3_dk_q    <= r2b_dk_q;
+      r3_angle_q <= r2b_base_q - r2b_beta_q;
     end
   end
 
@@ -595,6 +626,26 @@ module dh_est_phase
     end
   end
 
+  // The pilot sums are formed in halves, the upper one for both carries of the lower, kept apart so that
+  // synthesis does not rebuild the upper one behind the lower one's carry
+  localparam int unsigned SUM_CUT = SUM_W / 2;
+  sum_t [1:0] sum_next;
+
+  for (genvar k = 0; k < 2; k++) begin : g_sum
+    sum_t current;
+    sum_t addend;
+    (* keep *) logic [SUM_CUT:0] low;
+    (* keep *) logic [SUM_W-SUM_CUT-1:0] high_0;
+    (* keep *) logic [SUM_W-SUM_CUT-1:0] high_1;
+
+    assign current = (k == 0) ? sum_re_q : sum_im_q;
+    assign addend = (k == 0) ? SUM_W'(pilot_re_q) : SUM_W'(pilot_im_q);
+    assign low = {1'b0, current[SUM_CUT-1:0]} + {1'b0, addend[SUM_CUT-1:0]};
+    assign high_0 = current[SUM_W-1:SUM_CUT] + addend[SUM_W-1:SUM_CUT];
+    assign high_1 = current[SUM_W-1:SUM_CUT] + addend[SUM_W-1:SUM_CUT] + 1'b1;
+    assign sum_next[k] = {low[SUM_CUT] ? high_1 : high_0, low[SUM_CUT-1:0]};
+  end
+
   always_ff @(posedge clk_i) begin
     if (derotated) begin
       pilot_re_q <= pilot_re;
@@ -604,8 +655,8 @@ module dh_est_phase
       sum_re_q <= '0;
       sum_im_q <= '0;
     end else if (pilot_valid_q) begin
-      sum_re_q <= sum_re_q + SUM_W'(pilot_re_q);
-      sum_im_q <= sum_im_q + SUM_W'(pilot_im_q);
+      sum_re_q <= sum_next[0];
+      sum_im_q <= sum_next[1];
     end
     if (sum_issue) begin
       sum_zero_q <= (sum_re_q == '0) && (sum_im_q == '0);
@@ -637,11 +688,13 @@ module dh_est_phase
       term_count_q  <= '0;
       t1_valid_q    <= 1'b0;
       t2_valid_q    <= 1'b0;
+      t2b_valid_q   <= 1'b0;
       t3_valid_q    <= 1'b0;
     end else begin
-      t1_valid_q <= (state_q == ST_SLOPE) && (theta_count_q != n_pilots);
-      t2_valid_q <= t1_valid_q;
-      t3_valid_q <= t2_valid_q;
+      t1_valid_q  <= (state_q == ST_SLOPE) && (theta_count_q != n_pilots);
+      t2_valid_q  <= t1_valid_q;
+      t2b_valid_q <= t2_valid_q;
+      t3_valid_q  <= t2b_valid_q;
       if (take) begin
         theta_count_q <= '0;
         term_count_q  <= '0;
@@ -659,15 +712,21 @@ module dh_est_phase
   always_ff @(posedge clk_i) begin
     if (state_q == ST_SLOPE && theta_count_q != n_pilots) begin
       t1_theta_q <= pilot_zero_q[0] ? '0 : pilot_angle_q[0] - common_q;
-      t1_dk_q    <= pilot_dk_q[0];
-      t1_dk_hi_q <= pilot_dk_q[0];
+      t1_dk_q    <= {3{pilot_dk_q[0]}};
     end
+    // (k_m - kbar) theta_m from the three bytes of theta_m, the top one signed
     if (t1_valid_q) begin
-      t2_lo_q <= $signed({1'b0, t1_theta_q[HALF_W-1:0]}) * t1_dk_q;
-      t2_hi_q <= $signed(t1_theta_q[ANGLE_W-1:HALF_W]) * t1_dk_hi_q;
+      for (int b = 0; b < 2; b++) begin
+        t2_piece_q[b] <= $signed({1'b0, t1_theta_q[b*PIECE_ANGLE_W+:PIECE_ANGLE_W]}) * t1_dk_q[b];
+      end
+      t2_piece_q[2] <= $signed(t1_theta_q[ANGLE_W-1:2*PIECE_ANGLE_W]) * t1_dk_q[2];
     end
     if (t2_valid_q) begin
-      t3_term_q <= (TERM_W'(t2_hi_q) <<< HALF_W) + TERM_W'(t2_lo_q);
+      t2b_low_q  <= TERM_LOW_W'(t2_piece_q[0]) + (TERM_LOW_W'(t2_piece_q[1]) <<< PIECE_ANGLE_W);
+      t2b_high_q <= t2_piece_q[2];
+    end
+    if (t2b_valid_q) begin
+      t3_term_q <= (TERM_W'(t2b_high_q) <<< (2 * PIECE_ANGLE_W)) + TERM_W'(t2b_low_q);
     end
     if (take) begin
       acc_lo_q    <= '0;
@@ -683,8 +742,25 @@ module dh_est_phase
     end
   end
 
-  // e1 = sat(rnd(T invQ, b + 17), 24): six slices of the product, summed over three stages, then
-  // rnd(x, s) as (asr(x, s - 1) + 1) >> 1 so that the rounding add is an increment of the shifted value
+  // The upper chunks are summed above bit CHUNK_W in two halves, the upper one for both carries
+  localparam int unsigned GAIN_SUM_W = UPPER_W - CHUNK_W;
+  localparam int unsigned GAIN_CUT = GAIN_SUM_W / 2;
+  logic [GAIN_SUM_W-1:0] g3_a;
+  logic [GAIN_SUM_W-1:0] g3_b;
+  (* keep *) logic [GAIN_CUT:0] g3_low;
+  (* keep *) logic [GAIN_SUM_W-GAIN_CUT-1:0] g3_high_0;
+  (* keep *) logic [GAIN_SUM_W-GAIN_CUT-1:0] g3_high_1;
+
+  assign g3_a = GAIN_SUM_W'(g2_chunk_q[2]);
+  assign g3_b = GAIN_SUM_W'(g2_chunk_q[1] >>> CHUNK_W);
+  assign g3_low = {1'b0, g3_a[GAIN_CUT-1:0]} + {1'b0, g3_b[GAIN_CUT-1:0]};
+  assign g3_high_0 = g3_a[GAIN_SUM_W-1:GAIN_CUT] + g3_b[GAIN_SUM_W-1:GAIN_CUT];
+  assign g3_high_1 = g3_a[GAIN_SUM_W-1:GAIN_CUT] + g3_b[GAIN_SUM_W-1:GAIN_CUT] + 1'b1;
+
+  // e1 = sat(rnd(T invQ, b + 17), 24): T is copied off the accumulator, once for each piece of invQ, then
+  // twelve products of a 13-bit chunk of T and a 5-bit piece of invQ are joined into six slices and
+  // summed over three stages, then rnd(x, s) is taken as (asr(x, s - 1) + 1) >> 1 so that the rounding add
+  // is an increment of the shifted value
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gain_pipe_q <= '0;
@@ -695,37 +771,59 @@ module dh_est_phase
 
   always_ff @(posedge clk_i) begin
     if (slope_done) begin
-      for (int c = 0; c < 3; c++) begin
-        logic signed [CHUNK_W:0] chunk;
-        if (c == 2) begin
-          chunk = (CHUNK_W + 1)'($signed(t_sum[T_W-1:2*CHUNK_W]));
-        end else begin
-          chunk = $signed({1'b0, t_sum[c*CHUNK_W+:CHUNK_W]});
-        end
-        g1_slice_q[c][0] <= chunk * $signed({1'b0, sym_inv_q_q[c][INVQ_LO_W-1:0]});
-        g1_slice_q[c][1] <= chunk * $signed({1'b0, sym_inv_q_q[c][INVQ_W-1:INVQ_LO_W]});
+      for (int p = 0; p < 4; p++) begin
+        g0_t_q[p] <= t_sum;
       end
     end
     if (gain_pipe_q[0]) begin
       for (int c = 0; c < 3; c++) begin
-        g2_chunk_q[c] <= (CHUNK_PROD_W'(g1_slice_q[c][1]) <<< INVQ_LO_W) + CHUNK_PROD_W'(g1_slice_q[c][0]);
+        for (int p = 0; p < 4; p++) begin
+          logic signed [CHUNK_W:0] chunk;
+          logic signed [PIECE_W:0] piece;
+          if (c == 2) begin
+            chunk = (CHUNK_W + 1)'($signed(g0_t_q[p][T_W-1:2*CHUNK_W]));
+          end else begin
+            chunk = $signed({1'b0, g0_t_q[p][c*CHUNK_W+:CHUNK_W]});
+          end
+          if (p == 3) begin
+            piece = $signed({2'b0, sym_inv_q_q[c][INVQ_W-1:3*PIECE_W]});
+          end else begin
+            piece = $signed({1'b0, sym_inv_q_q[c][p*PIECE_W+:PIECE_W]});
+          end
+          g1_piece_q[c][p] <= chunk * piece;
+        end
       end
     end
     if (gain_pipe_q[1]) begin
-      g3_upper_q <= (UPPER_W'(g2_chunk_q[2]) <<< CHUNK_W) + UPPER_W'(g2_chunk_q[1]);
-      g3_lo_q    <= g2_chunk_q[0];
+      for (int c = 0; c < 3; c++) begin
+        for (int h = 0; h < 2; h++) begin
+          g1_slice_q[c][h] <= SLICE_W'($signed(g1_piece_q[c][2*h])) +
+              (SLICE_W'($signed(g1_piece_q[c][2*h+1])) <<< PIECE_W);
+        end
+      end
     end
     if (gain_pipe_q[2]) begin
+      for (int c = 0; c < 3; c++) begin
+        g2_chunk_q[c] <= (CHUNK_PROD_W'(g1_slice_q[c][1]) <<< INVQ_LO_W) + CHUNK_PROD_W'(g1_slice_q[c][0]);
+      end
+    end
+    if (gain_pipe_q[3]) begin
+      g3_upper_q <= {
+        g3_low[GAIN_CUT] ? g3_high_1 : g3_high_0, g3_low[GAIN_CUT-1:0], g2_chunk_q[1][CHUNK_W-1:0]
+      };
+      g3_lo_q <= g2_chunk_q[0];
+    end
+    if (gain_pipe_q[4]) begin
       g4_low_q  <= {1'b0, g3_upper_q[LOW_SPLIT-1:0], CHUNK_W'(0)} + LOW_W'(g3_lo_q);
       g4_high_q <= g3_upper_q[UPPER_W-1:LOW_SPLIT];
     end
-    if (gain_pipe_q[3]) begin
+    if (gain_pipe_q[5]) begin
       g5_prod_q <= {g4_high_q + (UPPER_W - LOW_SPLIT)'(g4_low_q[LOW_W-1]), g4_low_q[LOW_W-2:0]};
     end
-    if (gain_pipe_q[4]) begin
+    if (gain_pipe_q[6]) begin
       g6_shifted_q <= GAIN_SHIFTED_W'(g5_prod_q >>> GAIN_PRE_SHIFT) >>> (sym_q_bits_q - 1'b1);
     end
-    if (gain_pipe_q[5]) begin
+    if (gain_pipe_q[7]) begin
       g7_rounded_q <= (g6_shifted_q + GAIN_SHIFTED_W'(1)) >>> 1;
     end
   end
@@ -762,6 +860,16 @@ module dh_est_phase
   assign phase_rate_new = old_phase_rate_q + common_step_q;
   assign slope_rate_new = slope_en_q ? old_slope_rate_q + slope_step_q : '0;
 
+  // The new state is registered a cycle before it is written
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_ADD) begin
+      phase_new_q      <= phase_new;
+      slope_new_q      <= slope_new;
+      phase_rate_new_q <= phase_rate_new;
+      slope_rate_new_q <= slope_rate_new;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ev_q <= '0;
@@ -769,8 +877,8 @@ module dh_est_phase
       ev_q.no_pilot    <= (state_q == ST_UPDATE) && no_pilot;
       ev_q.phase_valid <= (state_q == ST_UPDATE);
       if (state_q == ST_UPDATE) begin
-        ev_q.phase <= phase_new;
-        ev_q.slope <= slope_new;
+        ev_q.phase <= phase_new_q;
+        ev_q.slope <= slope_new_q;
       end
     end
   end

@@ -49,13 +49,22 @@ module dh_est_phase_pilots
     output logic signed [       DK_W-1:0] dk_o
 );
 
-  // Samples split at bit 8: each product, complex part and antenna sum is kept as a high and a low half,
-  // which are joined only at the end, so that no carry chain runs the full width before then
+  // Samples split at bit 8 and references at bit 9: each product, complex part and antenna sum is kept as
+  // four quarters, one per pair of halves, which are joined only at the end in two stages, so that no
+  // carry chain runs the full width. Quarter q takes the reference's high half when q[1] is set and the
+  // sample's when q[0] is set.
   localparam int unsigned SAMPLE_LO_W = 8;
-  localparam int unsigned PROD_W = GREF_W + IQ_W - SAMPLE_LO_W + 1;
+  localparam int unsigned GREF_LO_W = 9;
+  localparam int unsigned SAMPLE_PART_W = IQ_W - SAMPLE_LO_W + 1;
+  localparam int unsigned GREF_PART_W =
+      (GREF_W - GREF_LO_W > GREF_LO_W + 1) ? GREF_W - GREF_LO_W : GREF_LO_W + 1;
+  localparam int unsigned PROD_W = GREF_PART_W + SAMPLE_PART_W;
   localparam int unsigned PART_W = PROD_W + 1;
   localparam int unsigned HALF_SUM_W = PART_W + ANT_W;
-  localparam int unsigned CORR_LAT = 4 + ANT_W;
+  localparam int unsigned PAIR_SUM_W = HALF_SUM_W + SAMPLE_LO_W + 1;
+  // The last join is cut at this bit, with the upper part formed for both carries
+  localparam int unsigned JOIN_CUT = 20;
+  localparam int unsigned CORR_LAT = 5 + ANT_W;
   localparam int unsigned NORM_BITS = 22;
   localparam int unsigned TABLE_DEPTH = N_CTX * MAX_PILOTS;
   localparam int unsigned TABLE_AW = $clog2(TABLE_DEPTH);
@@ -87,74 +96,78 @@ module dh_est_phase_pilots
   } state_e;
 
   // Symbol
-  state_e                                                                   state_q;
-  logic         [ SLOT_IDX_W-1:0]                                           slot_q;
-  logic                                                                     ctx_q;
-  logic         [PILOT_CNT_W-1:0]                                           n_pilots_q;
-  logic         [     KBAR_W-1:0]                                           kbar_q;
-  logic                                                                     polarity_en_q;
-  logic                                                                     rotate_en_q;
-  logic         [PILOT_CNT_W-1:0]                                           read_count_q;
-  logic         [PILOT_CNT_W-1:0]                                           corr_count_q;
+  state_e                                                                  state_q;
+  logic         [ SLOT_IDX_W-1:0]                                          slot_q;
+  logic                                                                    ctx_q;
+  logic         [PILOT_CNT_W-1:0]                                          n_pilots_q;
+  logic         [     KBAR_W-1:0]                                          kbar_q;
+  logic                                                                    polarity_en_q;
+  logic                                                                    rotate_en_q;
+  logic         [PILOT_CNT_W-1:0]                                          read_count_q;
+  logic         [PILOT_CNT_W-1:0]                                          corr_count_q;
 
   // Remainders n mod N_P and (n + z) mod 127, one dividend bit per cycle
-  logic         [  REM_STEPS-1:0]                                           rem_symbol_q;
-  logic         [  REM_STEPS-1:0]                                           rem_offset_q;
-  logic         [PILOT_CNT_W-1:0]                                           rem_pilot_q;
-  logic         [ POLARITY_W-1:0]                                           rem_polarity_q;
-  logic         [  PILOT_CNT_W:0]                                           rem_pilot_next;
-  logic         [   POLARITY_W:0]                                           rem_polarity_next;
-  logic         [REM_COUNT_W-1:0]                                           rem_steps_q;
-  logic                                                                     rem_done;
+  logic         [  REM_STEPS-1:0]                                          rem_symbol_q;
+  logic         [  REM_STEPS-1:0]                                          rem_offset_q;
+  logic         [PILOT_CNT_W-1:0]                                          rem_pilot_q;
+  logic         [ POLARITY_W-1:0]                                          rem_polarity_q;
+  logic         [  PILOT_CNT_W:0]                                          rem_pilot_next;
+  logic         [   POLARITY_W:0]                                          rem_polarity_next;
+  logic         [REM_COUNT_W-1:0]                                          rem_steps_q;
+  logic                                                                    rem_done;
+  logic                                                                    rem_load_q;
+  logic         [   SYMBOL_W-1:0]                                          symbol_q;
+  logic         [            6:0]                                          offset_q;
 
   // Slot and table reads
-  logic         [SLOT_RD_LAT-1:0]                                           rd_pipe_q;
-  logic         [SLOT_RD_LAT-1:0][PILOT_IDX_W-1:0]                          rd_pipe_index_q;
-  logic                                                                     table_re;
-  logic         [   TABLE_AW-1:0]                                           table_raddr;
-  logic         [   TABLE_AW-1:0]                                           table_waddr;
-  pilot_entry_t                                                             table_wdata;
-  pilot_entry_t                                                             table_rdata;
-  pilot_entry_t                                                             table_q;
-  dk_t                                                                      table_dk_q;
-  logic                                                                     arrive;
-  logic         [PILOT_IDX_W-1:0]                                           arrive_index;
+  logic         [SLOT_RD_LAT-1:0]                                          rd_pipe_q;
+  logic         [SLOT_RD_LAT-1:0][PILOT_IDX_W-1:0]                         rd_pipe_index_q;
+  logic                                                                    table_re;
+  logic         [   TABLE_AW-1:0]                                          table_raddr;
+  logic         [   TABLE_AW-1:0]                                          table_waddr;
+  pilot_entry_t                                                            table_wdata;
+  pilot_entry_t                                                            table_rdata;
+  pilot_entry_t                                                            table_q;
+  dk_t                                                                     table_dk_q;
+  logic                                                                    arrive;
+  logic         [PILOT_IDX_W-1:0]                                          arrive_index;
 
   // Correlation pipeline
-  logic         [   CORR_LAT-1:0]                                           corr_pipe_q;
-  logic         [   CORR_LAT-1:0][PILOT_IDX_W-1:0]                          corr_index_q;
+  logic         [   CORR_LAT-1:0]                                          corr_pipe_q;
+  logic         [   CORR_LAT-1:0][PILOT_IDX_W-1:0]                         corr_index_q;
   // Each half multiplier reads its own copy of its operands, kept apart by synthesis, so that no register
   // drives several multipliers' partial products
-  (* keep *)logic         [      N_ANT-1:0][            3:0][1:0][        GREF_W-1:0] op_gref_q;
-  (* keep *)logic         [      N_ANT-1:0][            3:0][1:0][IQ_W-SAMPLE_LO_W:0] op_sample_q;
-  dk_t                                                                      op_dk_q;
-  prod_t        [      N_ANT-1:0][            3:0]                          prod_hi_q;
-  prod_t        [      N_ANT-1:0][            3:0]                          prod_lo_q;
-  dk_t                                                                      p1_dk_q;
-  part_t        [      N_ANT-1:0][            1:0]                          part_re_q;
-  part_t        [      N_ANT-1:0][            1:0]                          part_im_q;
-  logic                                                                     corr_valid;
-  logic         [PILOT_IDX_W-1:0]                                           corr_index;
-  corr_t                                                                    corr_re;
-  corr_t                                                                    corr_re_join_q;
-  corr_t                                                                    corr_im_join_q;
-  corr_t                                                                    corr_im;
-  logic                                                                     mag_valid_q;
-  logic         [     CORR_W-1:0]                                           mag_q;
-  logic         [     CORR_W-1:0]                                           mag_or_q;
-  logic         [    SHIFT_W-1:0]                                           mag_bits;
+  (* keep *)logic         [      N_ANT-1:0][            3:0][3:0][  GREF_PART_W-1:0] op_gref_q;
+  (* keep *)logic         [      N_ANT-1:0][            3:0][3:0][SAMPLE_PART_W-1:0] op_sample_q;
+  dk_t                                                                     op_dk_q;
+  prod_t        [      N_ANT-1:0][            3:0][3:0]                    prod_q;
+  dk_t                                                                     p1_dk_q;
+  part_t        [      N_ANT-1:0][            3:0]                         part_re_q;
+  part_t        [      N_ANT-1:0][            3:0]                         part_im_q;
+  logic signed  [            1:0][ PAIR_SUM_W-1:0]                         pair_re_q;
+  logic signed  [            1:0][ PAIR_SUM_W-1:0]                         pair_im_q;
+  logic                                                                    corr_valid;
+  logic         [PILOT_IDX_W-1:0]                                          corr_index;
+  corr_t                                                                   corr_re;
+  corr_t                                                                   corr_re_join_q;
+  corr_t                                                                   corr_im_join_q;
+  corr_t                                                                   corr_im;
+  logic                                                                    mag_valid_q;
+  logic         [     CORR_W-1:0]                                          mag_q;
+  logic         [     CORR_W-1:0]                                          mag_or_q;
+  logic         [    SHIFT_W-1:0]                                          mag_bits;
 
   // Results
-  corr_t        [ MAX_PILOTS-1:0]                                           corr_re_q;
-  corr_t        [ MAX_PILOTS-1:0]                                           corr_im_q;
-  dk_t          [ MAX_PILOTS-1:0]                                           dk_q;
-  logic         [    SHIFT_W-1:0]                                           norm_shift_q;
-  logic                                                                     polarity_minus_q;
-  logic         [PILOT_IDX_W-1:0]                                           sign_start_q;
-  logic                                                                     finish;
+  corr_t        [ MAX_PILOTS-1:0]                                          corr_re_q;
+  corr_t        [ MAX_PILOTS-1:0]                                          corr_im_q;
+  dk_t          [ MAX_PILOTS-1:0]                                          dk_q;
+  logic         [    SHIFT_W-1:0]                                          norm_shift_q;
+  logic                                                                    polarity_minus_q;
+  logic         [PILOT_IDX_W-1:0]                                          sign_start_q;
+  logic                                                                    finish;
 
   assign idle_o = (state_q == ST_IDLE);
-  assign finish = (state_q == ST_COLLECT) && (corr_count_q == n_pilots_q) && rem_done;
+  assign finish = (state_q == ST_COLLECT) && (corr_count_q == n_pilots_q) && rem_done && !rem_load_q;
 
   // Symbol sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -203,20 +216,29 @@ module dh_est_phase_pilots
   assign rem_pilot_next = {rem_pilot_q, rem_symbol_q[REM_STEPS-1]};
   assign rem_polarity_next = {rem_polarity_q, rem_offset_q[REM_STEPS-1]};
 
+  // The symbol and the offset are added in the cycle after the start, off the queue's read path
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rem_steps_q <= '0;
-    end else if (start_i) begin
-      rem_steps_q <= REM_COUNT_W'(REM_STEPS);
-    end else if (!rem_done) begin
-      rem_steps_q <= rem_steps_q - 1'b1;
+      rem_load_q  <= 1'b0;
+    end else begin
+      rem_load_q <= start_i;
+      if (rem_load_q) begin
+        rem_steps_q <= REM_COUNT_W'(REM_STEPS);
+      end else if (!rem_done) begin
+        rem_steps_q <= rem_steps_q - 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      rem_symbol_q   <= REM_STEPS'(start_symbol_i);
-      rem_offset_q   <= REM_STEPS'(start_symbol_i) + REM_STEPS'(start_offset_i);
+      symbol_q <= start_symbol_i;
+      offset_q <= start_offset_i;
+    end
+    if (rem_load_q) begin
+      rem_symbol_q   <= REM_STEPS'(symbol_q);
+      rem_offset_q   <= REM_STEPS'(symbol_q) + REM_STEPS'(offset_q);
       rem_pilot_q    <= '0;
       rem_polarity_q <= '0;
     end else if (!rem_done) begin
@@ -300,13 +322,17 @@ module dh_est_phase_pilots
       op_dk_q <= table_dk_q;
       for (int r = 0; r < N_ANT; r++) begin
         for (int k = 0; k < 4; k++) begin
-          logic [IQ_W-1:0] sample;
+          logic [  IQ_W-1:0] sample;
+          logic [GREF_W-1:0] gref;
           sample = (k == 0 || k == 3) ? rd_data_i.samples[r].re : rd_data_i.samples[r].im;
-          for (int h = 0; h < 2; h++) begin
-            op_gref_q[r][k][h] <= table_q.gref[r][(k==1||k==3)?1 : 0];
+          gref   = table_q.gref[r][(k==1||k==3)?1 : 0];
+          for (int q = 0; q < 4; q++) begin
+            op_gref_q[r][k][q] <= (q / 2 == 1) ? GREF_PART_W'($signed(
+                gref[GREF_W-1:GREF_LO_W]
+            )) : GREF_PART_W'({1'b0, gref[GREF_LO_W-1:0]});
+            op_sample_q[r][k][q] <= (q % 2 == 1) ? {sample[IQ_W-1], sample[IQ_W-1:SAMPLE_LO_W]}
+                : {1'b0, sample[SAMPLE_LO_W-1:0]};
           end
-          op_sample_q[r][k][1] <= {sample[IQ_W-1], sample[IQ_W-1:SAMPLE_LO_W]};
-          op_sample_q[r][k][0] <= {1'b0, sample[SAMPLE_LO_W-1:0]};
         end
       end
     end
@@ -314,42 +340,43 @@ module dh_est_phase_pilots
       p1_dk_q <= op_dk_q;
       for (int r = 0; r < N_ANT; r++) begin
         for (int k = 0; k < 4; k++) begin
-          prod_hi_q[r][k] <= $signed(op_gref_q[r][k][1]) * $signed(op_sample_q[r][k][1]);
-          prod_lo_q[r][k] <= $signed(op_gref_q[r][k][0]) * $signed(op_sample_q[r][k][0]);
+          for (int q = 0; q < 4; q++) begin
+            prod_q[r][k][q] <= $signed(op_gref_q[r][k][q]) * $signed(op_sample_q[r][k][q]);
+          end
         end
       end
     end
     if (corr_pipe_q[1]) begin
       for (int r = 0; r < N_ANT; r++) begin
-        part_re_q[r][1] <= PART_W'(prod_hi_q[r][0]) + PART_W'(prod_hi_q[r][1]);
-        part_re_q[r][0] <= PART_W'(prod_lo_q[r][0]) + PART_W'(prod_lo_q[r][1]);
-        part_im_q[r][1] <= PART_W'(prod_hi_q[r][2]) - PART_W'(prod_hi_q[r][3]);
-        part_im_q[r][0] <= PART_W'(prod_lo_q[r][2]) - PART_W'(prod_lo_q[r][3]);
+        for (int q = 0; q < 4; q++) begin
+          part_re_q[r][q] <= PART_W'(prod_q[r][0][q]) + PART_W'(prod_q[r][1][q]);
+          part_im_q[r][q] <= PART_W'(prod_q[r][2][q]) - PART_W'(prod_q[r][3][q]);
+        end
       end
       dk_q[corr_index_q[1]] <= p1_dk_q;
     end
   end
 
-  // Antenna sums of each half, one tree level per stage
+  // Antenna sums of each quarter, one tree level per stage
   for (genvar level = 0; level <= ANT_W; level++) begin : g_tree
     localparam int unsigned COUNT = N_ANT >> level;
-    half_sum_t [COUNT-1:0][1:0] re;
-    half_sum_t [COUNT-1:0][1:0] im;
+    half_sum_t [COUNT-1:0][3:0] re;
+    half_sum_t [COUNT-1:0][3:0] im;
 
     if (level == 0) begin : g_leaf
       for (genvar r = 0; r < N_ANT; r++) begin : g_ant
-        for (genvar h = 0; h < 2; h++) begin : g_half
+        for (genvar h = 0; h < 4; h++) begin : g_quarter
           assign re[r][h] = HALF_SUM_W'(part_re_q[r][h]);
           assign im[r][h] = HALF_SUM_W'(part_im_q[r][h]);
         end
       end
     end else begin : g_node
-      half_sum_t [COUNT-1:0][1:0] re_q;
-      half_sum_t [COUNT-1:0][1:0] im_q;
+      half_sum_t [COUNT-1:0][3:0] re_q;
+      half_sum_t [COUNT-1:0][3:0] im_q;
       always_ff @(posedge clk_i) begin
         if (corr_pipe_q[level+1]) begin
           for (int j = 0; j < COUNT; j++) begin
-            for (int h = 0; h < 2; h++) begin
+            for (int h = 0; h < 4; h++) begin
               re_q[j][h] <= g_tree[level-1].re[2*j][h] + g_tree[level-1].re[2*j+1][h];
               im_q[j][h] <= g_tree[level-1].im[2*j][h] + g_tree[level-1].im[2*j+1][h];
             end
@@ -361,11 +388,37 @@ module dh_est_phase_pilots
     end
   end
 
-  // Halves joined
+  // Quarters joined: first the sample halves of each reference half, then the reference halves
+  function automatic logic signed [PAIR_SUM_W-1:0] pair_join(input half_sum_t low,
+                                                             input half_sum_t high);
+    return PAIR_SUM_W'(low) + (PAIR_SUM_W'(high) <<< SAMPLE_LO_W);
+  endfunction
+
+  function automatic corr_t corr_join(input logic signed [PAIR_SUM_W-1:0] low,
+                                      input logic signed [PAIR_SUM_W-1:0] high);
+    logic [CORR_W-1:0] a;
+    logic [CORR_W-1:0] b;
+    logic [JOIN_CUT:0] bottom;
+    logic [CORR_W-JOIN_CUT-1:0] top_0;
+    logic [CORR_W-JOIN_CUT-1:0] top_1;
+    a      = CORR_W'(low);
+    b      = CORR_W'(high) << GREF_LO_W;
+    bottom = {1'b0, a[JOIN_CUT-1:0]} + {1'b0, b[JOIN_CUT-1:0]};
+    top_0  = a[CORR_W-1:JOIN_CUT] + b[CORR_W-1:JOIN_CUT];
+    top_1  = a[CORR_W-1:JOIN_CUT] + b[CORR_W-1:JOIN_CUT] + 1'b1;
+    return {bottom[JOIN_CUT] ? top_1 : top_0, bottom[JOIN_CUT-1:0]};
+  endfunction
+
   always_ff @(posedge clk_i) begin
     if (corr_pipe_q[ANT_W+2]) begin
-      corr_re_join_q <= (CORR_W'(g_tree[ANT_W].re[0][1]) <<< SAMPLE_LO_W) + CORR_W'(g_tree[ANT_W].re[0][0]);
-      corr_im_join_q <= (CORR_W'(g_tree[ANT_W].im[0][1]) <<< SAMPLE_LO_W) + CORR_W'(g_tree[ANT_W].im[0][0]);
+      for (int g = 0; g < 2; g++) begin
+        pair_re_q[g] <= pair_join(g_tree[ANT_W].re[0][2*g], g_tree[ANT_W].re[0][2*g+1]);
+        pair_im_q[g] <= pair_join(g_tree[ANT_W].im[0][2*g], g_tree[ANT_W].im[0][2*g+1]);
+      end
+    end
+    if (corr_pipe_q[ANT_W+3]) begin
+      corr_re_join_q <= corr_join(pair_re_q[0], pair_re_q[1]);
+      corr_im_join_q <= corr_join(pair_im_q[0], pair_im_q[1]);
     end
   end
 

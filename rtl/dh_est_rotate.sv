@@ -54,25 +54,36 @@ module dh_est_rotate
   localparam int unsigned COS_IN_W = 16;
   localparam int unsigned COS_OUT_W = COS_IN_W + 2;
   localparam int unsigned COS_W = IQ_W + 1;
-  localparam int unsigned MUL_W = IQ_W + COS_W;
-  localparam int unsigned ACC_W = MUL_W + 1;
-  // Products split at bit 8 of (C, S) and at bit 12 of the slope, to keep each multiplier short
-  localparam int unsigned COS_LO_W = 8;
-  localparam int unsigned HALF_PROD_W = IQ_W + COS_W - COS_LO_W + 1;
-  localparam int unsigned SLOPE_LO_W = 12;
-  localparam int unsigned SLOPE_HI_W = ANGLE_W - SLOPE_LO_W;
-  localparam int unsigned ROT_SHIFT = 15;
-  localparam logic signed [ACC_W-1:0] ROUND = ACC_W'(1 << (ROT_SHIFT - 1));
+  // Samples and (C, S) are cut at bit 8 into halves of at most 9 bits with sign room, so each of the 16
+  // products of an antenna is 9 x 9 bits. Their sums are kept by weight (2^16, 2^8, 1), and the rounded
+  // result is formed from the upper sum and the top bits of the lower one.
+  localparam int unsigned CUT = 8;
+  localparam int unsigned PART_W = CUT + 1;
+  localparam int unsigned PP_W = 2 * PART_W;
+  localparam int unsigned T2_W = PP_W + 1;
+  localparam int unsigned T1_W = PP_W + 2;
+  localparam int unsigned T0_W = PP_W + 1;
+  localparam int unsigned HIGH_W = T1_W;
+  localparam int unsigned LOW_W = T1_W;
+  localparam int unsigned RES_W = HIGH_W + 2;
   localparam int unsigned DK_W = TONE_AW + 1;
-  localparam int unsigned PROD_W = ANGLE_W + DK_W;
+  // Slope products on the three bytes of the slope, to keep each multiplier short
+  localparam int unsigned SLOPE_PIECE_W = 8;
+  localparam int unsigned SLOPE_PROD_W = SLOPE_PIECE_W + 1 + DK_W;
+  localparam int unsigned ROT_SHIFT = 15;
+  localparam logic signed [LOW_W-1:0] ROUND = LOW_W'(1 << (ROT_SHIFT - 1));
   localparam logic signed [IQ_W-1:0] SAMPLE_MAX = {1'b0, {(IQ_W - 1) {1'b1}}};
   localparam logic signed [IQ_W-1:0] SAMPLE_MIN = {1'b1, {(IQ_W - 1) {1'b0}}};
 
   typedef logic [ANGLE_W-1:0] angle_t;
   typedef logic signed [COS_W-1:0] cos_t;
-  typedef logic signed [MUL_W-1:0] mul_t;
-  typedef logic signed [HALF_PROD_W-1:0] half_prod_t;
-  typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic signed [PP_W-1:0] pp_t;
+  typedef logic signed [T2_W-1:0] t2_t;
+  typedef logic signed [T1_W-1:0] t1_t;
+  typedef logic signed [T0_W-1:0] t0_t;
+  typedef logic signed [HIGH_W-1:0] high_t;
+  typedef logic signed [LOW_W-1:0] low_t;
+  typedef logic signed [RES_W-1:0] res_t;
 
   typedef enum logic [1:0] {
     SET_WAIT,
@@ -102,96 +113,104 @@ module dh_est_rotate
   } read_info_t;
 
   // Set release per context
-  set_state_e      [      N_CTX-1:0]                                         set_state_q;
-  logic            [      N_CTX-1:0][TIMEOUT_W-1:0]                          wait_count_q;
-  logic            [      N_CTX-1:0][TIMEOUT_W-1:0]                          wait_limit_q;
-  logic            [      N_CTX-1:0]                                         released;
-  logic                                                                      timeout_q;
+  set_state_e      [      N_CTX-1:0]                               set_state_q;
+  logic            [      N_CTX-1:0][   TIMEOUT_W-1:0]             wait_count_q;
+  logic            [      N_CTX-1:0][   TIMEOUT_W-1:0]             wait_limit_q;
+  logic            [      N_CTX-1:0]                               released;
+  logic                                                            timeout_q;
 
   // Symbol being read
-  logic                                                                      cur_valid_q;
-  logic                                                                      cur_marker_q;
-  logic            [ SLOT_IDX_W-1:0]                                         cur_slot_q;
-  logic                                                                      cur_ctx_q;
-  logic            [      TAG_W-1:0]                                         cur_tag_q;
-  logic            [      TONE_AW:0]                                         cur_n_data_q;
-  angle_t                                                                    cur_neg_phase_q;
-  angle_t                                                                    cur_slope_q;
-  logic            [     KBAR_W-1:0]                                         cur_kbar_q;
-  logic            [    TONE_AW-1:0]                                         addr_q;
-  logic                                                                      load;
-  logic                                                                      issue;
-  logic                                                                      last_read;
-  logic                                                                      marker_done;
-  logic                                                                      credit_ok;
-  logic            [OUT_COUNT_W-1:0]                                         out_count;
-  logic                                                                      out_pop;
-  logic                                                                      pend_valid_q;
-  logic                                                                      pend_ctx_q;
-  logic            [OUT_COUNT_W-1:0]                                         pend_count_q;
-  logic                                                                      pend_done;
-  logic                                                                      ctx_release_q;
-  logic                                                                      ctx_release_id_q;
-  logic            [    N_SLOTS-1:0]                                         slot_release_q;
-  logic            [    N_SLOTS-1:0]                                         slot_release_d;
+  logic                                                            cur_valid_q;
+  logic                                                            cur_marker_q;
+  logic            [ SLOT_IDX_W-1:0]                               cur_slot_q;
+  logic                                                            cur_ctx_q;
+  logic            [      TAG_W-1:0]                               cur_tag_q;
+  logic            [      TONE_AW:0]                               cur_n_data_q;
+  angle_t                                                          cur_neg_phase_q;
+  angle_t                                                          cur_slope_q;
+  logic            [     KBAR_W-1:0]                               cur_kbar_q;
+  logic            [    TONE_AW-1:0]                               addr_q;
+  logic                                                            load;
+  logic                                                            issue;
+  logic                                                            last_read;
+  logic                                                            marker_done;
+  logic                                                            credit_ok;
+  logic            [OUT_COUNT_W-1:0]                               out_count;
+  logic                                                            out_pop;
+  logic                                                            pend_valid_q;
+  logic                                                            pend_ctx_q;
+  logic            [OUT_COUNT_W-1:0]                               pend_count_q;
+  logic                                                            pend_done;
+  logic                                                            ctx_release_q;
+  logic                                                            ctx_release_id_q;
+  logic            [    N_SLOTS-1:0]                               slot_release_q;
+  logic            [    N_SLOTS-1:0]                               slot_release_d;
 
   // Read pipe
-  logic            [SLOT_RD_LAT-1:0]                                         rd_pipe_q;
-  read_info_t      [SLOT_RD_LAT-1:0]                                         rd_info_q;
-  read_info_t                                                                read_info;
-  logic                                                                      arrive;
-  read_info_t                                                                arrive_info;
-  logic signed     [       DK_W-1:0]                                         arrive_dk;
+  logic            [SLOT_RD_LAT-1:0]                               rd_pipe_q;
+  read_info_t      [SLOT_RD_LAT-1:0]                               rd_info_q;
+  read_info_t                                                      read_info;
+  logic                                                            arrive;
+  read_info_t                                                      arrive_info;
+  logic signed     [       DK_W-1:0]                               arrive_dk;
 
   // Angle stages
-  logic                                                                      k_valid_q;
-  beat_t                                                                     k_beat_q;
-  angle_t                                                                    k_neg_phase_q;
-  angle_t                                                                    k_slope_q;
-  (* keep *)logic signed     [       DK_W-1:0]                                         k_dk_lo_q;
-  (* keep *)logic signed     [       DK_W-1:0]                                         k_dk_hi_q;
-  logic                                                                      a_valid_q;
-  beat_t                                                                     a_beat_q;
-  angle_t                                                                    a_neg_phase_q;
-  angle_t                                                                    a_prod_lo_q;
-  logic            [ SLOPE_HI_W-1:0]                                         a_prod_hi_q;
-  logic                                                                      b_valid_q;
-  beat_t                                                                     b_beat_q;
-  angle_t                                                                    b_angle_q;
+  logic                                                            k_valid_q;
+  beat_t                                                           k_beat_q;
+  angle_t                                                          k_neg_phase_q;
+  angle_t                                                          k_slope_q;
+  (* keep *)logic signed     [            2:0][        DK_W-1:0]             k_dk_q;
+  logic                                                            a_valid_q;
+  beat_t                                                           a_beat_q;
+  angle_t                                                          a_neg_phase_q;
+  logic signed     [            2:0][SLOPE_PROD_W-1:0]             a_prod_q;
+  logic                                                            a2_valid_q;
+  beat_t                                                           a2_beat_q;
+  angle_t                                                          a2_base_q;
+  angle_t                                                          a2_beta_q;
+  logic                                                            b_valid_q;
+  beat_t                                                           b_beat_q;
+  angle_t                                                          b_angle_q;
 
   // CORDIC and product stages
-  logic                                                                      cordic_valid;
-  logic signed     [  COS_OUT_W-1:0]                                         cordic_x;
-  logic signed     [  COS_OUT_W-1:0]                                         cordic_y;
+  logic                                                            cordic_valid;
+  logic signed     [  COS_OUT_W-1:0]                               cordic_x;
+  logic signed     [  COS_OUT_W-1:0]                               cordic_y;
   // A rotation's residual angle is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  angle_t                                                                    cordic_angle;
+  angle_t                                                          cordic_angle;
   /* verilator lint_on UNUSEDSIGNAL */
-  beat_t                                                                     cordic_beat;
-  cos_t                                                                      cos_val;
-  cos_t                                                                      sin_val;
-  logic                                                                      s_valid_q;
-  beat_t                                                                     s_beat_q;
+  beat_t                                                           cordic_beat;
+  cos_t                                                            cos_val;
+  cos_t                                                            sin_val;
+  logic                                                            s_valid_q;
+  beat_t                                                           s_beat_q;
   // Each multiplier reads its own copy of its operands, which synthesis must keep apart, because a
-  // shared register would drive every multiplier's partial products
-  (* keep *)logic            [      N_ANT-1:0][          3:0][1:0][          IQ_W-1:0] s_y_q;
-  (* keep *)logic            [      N_ANT-1:0][          3:0][1:0][COS_W-COS_LO_W-1:0] s_cs_q;
-  logic                                                                      c1_valid_q;
-  beat_t                                                                     c1_beat_q;
-  half_prod_t      [      N_ANT-1:0][          3:0][1:0]                     c1_prod_q;
-  logic                                                                      c_valid_q;
-  beat_t                                                                     c_beat_q;
-  mul_t            [      N_ANT-1:0][          3:0]                          c_prod_q;
-  logic                                                                      d_valid_q;
-  beat_t                                                                     d_beat_q;
-  acc_t            [      N_ANT-1:0]                                         d_re_q;
-  acc_t            [      N_ANT-1:0]                                         d_im_q;
-  logic                                                                      e_valid_q;
-  beat_t                                                                     e_beat_q;
-  logic                                                                      e_sat_q;
-  dh_est_samples_t                                                           e_samples;
-  logic            [    2*N_ANT-1:0]                                         e_sat;
-  logic                                                                      symbol_sent;
+  // shared register would drive every multiplier's partial products. Product q of antenna r multiplies
+  // sample part q[3] (re, im) by factor q[2] (C, S), sample half q[1] (high, low) by factor half q[0].
+  (* keep *)logic            [      N_ANT-1:0][            15:0][PART_W-1:0] s_y_q;
+  (* keep *)logic            [      N_ANT-1:0][            15:0][PART_W-1:0] s_cs_q;
+  logic                                                            c1_valid_q;
+  beat_t                                                           c1_beat_q;
+  pp_t             [      N_ANT-1:0][            15:0]             c1_prod_q;
+  logic                                                            c2_valid_q;
+  beat_t                                                           c2_beat_q;
+  t2_t             [      N_ANT-1:0][             1:0]             c2_t2_q;
+  t1_t             [      N_ANT-1:0][             1:0]             c2_t1_q;
+  t0_t             [      N_ANT-1:0][             1:0]             c2_t0_q;
+  logic                                                            c3_valid_q;
+  beat_t                                                           c3_beat_q;
+  high_t           [      N_ANT-1:0][             1:0]             c3_high_q;
+  low_t            [      N_ANT-1:0][             1:0]             c3_low_q;
+  logic                                                            d_valid_q;
+  beat_t                                                           d_beat_q;
+  res_t            [      N_ANT-1:0][             1:0]             d_q;
+  logic                                                            e_valid_q;
+  beat_t                                                           e_beat_q;
+  logic                                                            e_sat_q;
+  dh_est_samples_t                                                 e_samples;
+  logic            [    2*N_ANT-1:0]                               e_sat;
+  logic                                                            symbol_sent;
 
   // Set release: the TLAST edge starts the wait, a commit at a later edge or the time-out ends it
   always_comb begin
@@ -366,19 +385,20 @@ module dh_est_rotate
       k_beat_q.samples <= rd_data_i.samples;
       k_neg_phase_q    <= arrive_info.neg_phase;
       k_slope_q        <= arrive_info.slope;
-      k_dk_lo_q        <= arrive_dk;
-      k_dk_hi_q        <= arrive_dk;
+      k_dk_q           <= {3{arrive_dk}};
     end
   end
 
   // theta = phi + delta (k - kbar), turned into the CORDIC's angle -theta
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      a_valid_q <= 1'b0;
-      b_valid_q <= 1'b0;
+      a_valid_q  <= 1'b0;
+      a2_valid_q <= 1'b0;
+      b_valid_q  <= 1'b0;
     end else begin
-      a_valid_q <= k_valid_q;
-      b_valid_q <= a_valid_q;
+      a_valid_q  <= k_valid_q;
+      a2_valid_q <= a_valid_q;
+      b_valid_q  <= a2_valid_q;
     end
   end
 
@@ -386,16 +406,23 @@ module dh_est_rotate
     if (k_valid_q) begin
       a_beat_q <= k_beat_q;
       a_neg_phase_q <= k_neg_phase_q;
-      a_prod_lo_q <= ANGLE_W'(PROD_W'($signed(
-          {1'b0, k_slope_q[SLOPE_LO_W-1:0]}
-      )) * PROD_W'(k_dk_lo_q));
-      a_prod_hi_q <= SLOPE_HI_W'(PROD_W'($signed(
-          {1'b0, k_slope_q[ANGLE_W-1:SLOPE_LO_W]}
-      )) * PROD_W'(k_dk_hi_q));
+      for (int b = 0; b < 3; b++) begin
+        a_prod_q[b] <= $signed({1'b0, k_slope_q[b*SLOPE_PIECE_W+:SLOPE_PIECE_W]}) *
+            $signed(k_dk_q[b]);
+      end
     end
     if (a_valid_q) begin
-      b_beat_q  <= a_beat_q;
-      b_angle_q <= a_neg_phase_q - a_prod_lo_q - {a_prod_hi_q, SLOPE_LO_W'(0)};
+      a2_beat_q <= a_beat_q;
+      a2_base_q <= a_neg_phase_q - ANGLE_W'($signed(a_prod_q[0]));
+      a2_beta_q <= (ANGLE_W'($signed(
+          a_prod_q[1]
+      )) << SLOPE_PIECE_W) + (ANGLE_W'($signed(
+          a_prod_q[2]
+      )) << (2 * SLOPE_PIECE_W));
+    end
+    if (a2_valid_q) begin
+      b_beat_q  <= a2_beat_q;
+      b_angle_q <= a2_base_q - a2_beta_q;
     end
   end
 
@@ -426,78 +453,120 @@ module dh_est_rotate
   // Y'[r] = sat(rnd(Y[r] (C + jS), 15), 16)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s_valid_q <= 1'b0;
+      s_valid_q  <= 1'b0;
       c1_valid_q <= 1'b0;
-      c_valid_q <= 1'b0;
-      d_valid_q <= 1'b0;
-      e_valid_q <= 1'b0;
-      e_sat_q <= 1'b0;
+      c2_valid_q <= 1'b0;
+      c3_valid_q <= 1'b0;
+      d_valid_q  <= 1'b0;
+      e_valid_q  <= 1'b0;
+      e_sat_q    <= 1'b0;
     end else begin
-      s_valid_q <= cordic_valid;
+      s_valid_q  <= cordic_valid;
       c1_valid_q <= s_valid_q;
-      c_valid_q <= c1_valid_q;
-      d_valid_q <= c_valid_q;
-      e_valid_q <= d_valid_q;
-      e_sat_q <= d_valid_q && (e_sat != '0);
+      c2_valid_q <= c1_valid_q;
+      c3_valid_q <= c2_valid_q;
+      d_valid_q  <= c3_valid_q;
+      e_valid_q  <= d_valid_q;
+      e_sat_q    <= d_valid_q && (e_sat != '0);
     end
   end
 
-  // The rounding constant is added with the products, so this stage only shifts and saturates
+  // Upper or lower half of a 16- or 17-bit value, the lower one with a zero sign bit
+  function automatic logic [PART_W-1:0] half_of(input logic [COS_W-1:0] value, input logic low);
+    return low ? {1'b0, value[CUT-1:0]} : PART_W'($signed(value[COS_W-1:CUT]));
+  endfunction
+
+  // Shift and saturate
   always_comb begin
     for (int r = 0; r < N_ANT; r++) begin
-      acc_t re_round;
-      acc_t im_round;
-      re_round = d_re_q[r] >>> ROT_SHIFT;
-      im_round = d_im_q[r] >>> ROT_SHIFT;
-      e_sat[2*r] = (re_round > ACC_W'(SAMPLE_MAX)) || (re_round < ACC_W'(SAMPLE_MIN));
-      e_sat[2*r+1] = (im_round > ACC_W'(SAMPLE_MAX)) || (im_round < ACC_W'(SAMPLE_MIN));
-      e_samples[r].re = (re_round > ACC_W'(SAMPLE_MAX)) ? SAMPLE_MAX :
-          (re_round < ACC_W'(SAMPLE_MIN)) ? SAMPLE_MIN : IQ_W'(re_round);
-      e_samples[r].im = (im_round > ACC_W'(SAMPLE_MAX)) ? SAMPLE_MAX :
-          (im_round < ACC_W'(SAMPLE_MIN)) ? SAMPLE_MIN : IQ_W'(im_round);
+      for (int o = 0; o < 2; o++) begin
+        logic sat_high;
+        logic sat_low;
+        logic [IQ_W-1:0] value;
+        sat_high = d_q[r][o] > RES_W'(SAMPLE_MAX);
+        sat_low = d_q[r][o] < RES_W'(SAMPLE_MIN);
+        value = sat_high ? SAMPLE_MAX : sat_low ? SAMPLE_MIN : IQ_W'(d_q[r][o]);
+        e_sat[2*r+o] = sat_high || sat_low;
+        if (o == 0) begin
+          e_samples[r].re = value;
+        end else begin
+          e_samples[r].im = value;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    // (C, S) and the samples are registered once more, a copy for each half of each product
+    // (C, S) and the samples are registered once more, in halves, a copy for each product
     if (cordic_valid) begin
       s_beat_q <= cordic_beat;
       for (int r = 0; r < N_ANT; r++) begin
-        for (int k = 0; k < 4; k++) begin
-          cos_t factor;
-          factor = (k == 0 || k == 3) ? cos_val : sin_val;
-          for (int h = 0; h < 2; h++) begin
-            s_y_q[r][k][h] <= (k == 0 || k == 2) ? cordic_beat.samples[r].re : cordic_beat.samples[r].im;
-          end
-          s_cs_q[r][k][1] <= factor[COS_W-1:COS_LO_W];
-          s_cs_q[r][k][0] <= {1'b0, factor[COS_LO_W-1:0]};
+        for (int q = 0; q < 16; q++) begin
+          logic [COS_W-1:0] sample;
+          logic [COS_W-1:0] factor;
+          sample = (q / 8 == 0) ? COS_W'(cordic_beat.samples[r].re) : COS_W'(cordic_beat.samples[r].im);
+          factor = ((q / 4) % 2 == 0) ? cos_val : sin_val;
+          s_y_q[r][q]  <= half_of(sample, (q / 2) % 2 == 1);
+          s_cs_q[r][q] <= half_of(factor, q % 2 == 1);
         end
       end
     end
+
+    // Products
+    for (int r = 0; r < N_ANT; r++) begin
+      for (int q = 0; q < 16; q++) begin
+        c1_prod_q[r][q] <= $signed(s_y_q[r][q]) * $signed(s_cs_q[r][q]);
+      end
+    end
+
+    // Sums by weight: re = Yre C - Yim S, im = Yre S + Yim C, products at index {part, factor, halves}
+    for (int r = 0; r < N_ANT; r++) begin
+      for (int o = 0; o < 2; o++) begin
+        // Products of re with C (o = 0) or S (o = 1), and of im with S (o = 0) or C (o = 1)
+        int a;
+        int b;
+        a = o * 4;
+        b = 8 + (1 - o) * 4;
+        if (o == 0) begin
+          c2_t2_q[r][o] <= T2_W'(c1_prod_q[r][a]) - T2_W'(c1_prod_q[r][b]);
+          c2_t1_q[r][o] <= T1_W'(c1_prod_q[r][a+1]) + T1_W'(c1_prod_q[r][a+2])
+              - T1_W'(c1_prod_q[r][b+1]) - T1_W'(c1_prod_q[r][b+2]);
+          c2_t0_q[r][o] <= T0_W'(c1_prod_q[r][a+3]) - T0_W'(c1_prod_q[r][b+3]);
+        end else begin
+          c2_t2_q[r][o] <= T2_W'(c1_prod_q[r][a]) + T2_W'(c1_prod_q[r][b]);
+          c2_t1_q[r][o] <= T1_W'(c1_prod_q[r][a+1]) + T1_W'(c1_prod_q[r][a+2])
+              + T1_W'(c1_prod_q[r][b+1]) + T1_W'(c1_prod_q[r][b+2]);
+          c2_t0_q[r][o] <= T0_W'(c1_prod_q[r][a+3]) + T0_W'(c1_prod_q[r][b+3]);
+        end
+      end
+    end
+
+    // t2 2^16 + t1 2^8 + t0 + 2^14 as high 2^16 + low, the low byte of t1 moving into low
+    for (int r = 0; r < N_ANT; r++) begin
+      for (int o = 0; o < 2; o++) begin
+        c3_high_q[r][o] <= HIGH_W'(c2_t2_q[r][o]) + HIGH_W'(c2_t1_q[r][o] >>> CUT);
+        c3_low_q[r][o]  <= LOW_W'(c2_t0_q[r][o]) + LOW_W'({1'b0, c2_t1_q[r][o][CUT-1:0], CUT'(0)}) + ROUND;
+      end
+    end
+
+    // (high 2^16 + low) >> 15
+    for (int r = 0; r < N_ANT; r++) begin
+      for (int o = 0; o < 2; o++) begin
+        d_q[r][o] <= (RES_W'(c3_high_q[r][o]) <<< 1) + RES_W'(c3_low_q[r][o] >>> ROT_SHIFT);
+      end
+    end
+
     if (s_valid_q) begin
       c1_beat_q <= s_beat_q;
-      for (int r = 0; r < N_ANT; r++) begin
-        for (int k = 0; k < 4; k++) begin
-          for (int h = 0; h < 2; h++) begin
-            c1_prod_q[r][k][h] <= $signed(s_y_q[r][k][h]) * $signed(s_cs_q[r][k][h]);
-          end
-        end
-      end
     end
     if (c1_valid_q) begin
-      c_beat_q <= c1_beat_q;
-      for (int r = 0; r < N_ANT; r++) begin
-        for (int k = 0; k < 4; k++) begin
-          c_prod_q[r][k] <= (MUL_W'(c1_prod_q[r][k][1]) <<< COS_LO_W) + MUL_W'(c1_prod_q[r][k][0]);
-        end
-      end
+      c2_beat_q <= c1_beat_q;
     end
-    if (c_valid_q) begin
-      d_beat_q <= c_beat_q;
-      for (int r = 0; r < N_ANT; r++) begin
-        d_re_q[r] <= ACC_W'(c_prod_q[r][0]) - ACC_W'(c_prod_q[r][1]) + ROUND;
-        d_im_q[r] <= ACC_W'(c_prod_q[r][2]) + ACC_W'(c_prod_q[r][3]) + ROUND;
-      end
+    if (c2_valid_q) begin
+      c3_beat_q <= c2_beat_q;
+    end
+    if (c3_valid_q) begin
+      d_beat_q <= c3_beat_q;
     end
     if (d_valid_q) begin
       e_beat_q         <= d_beat_q;
