@@ -18,7 +18,7 @@
 #                           [--block detector|estimator]
 # --block picks the block's RTL files, its default table and its top-level test: the detector's rtl/dh_*.sv
 # without rtl/dh_est_*.sv into mutants.tsv, or the channel estimator's rtl/dh_est_*.sv into est_mutants.tsv,
-# whose top-level test is est_top/est_smoke.
+# whose top-level test is est_top/smoke.
 # The table is drawn once; --append adds rows for lines not yet in it, and nothing is ever redrawn.
 # New rows are numbered after the highest ID ever committed in the table, so retired IDs stay retired.
 # --control and --data set how many lines of each class a draw adds (15 each by default), so that a
@@ -54,7 +54,7 @@ done
 
 case "$block" in
   detector) default_output=dv/mutants/mutants.tsv; file_filter='^rtl/dh_est_' ;;
-  estimator) default_output=dv/mutants/est_mutants.tsv; file_filter='^rtl/dh_(?!est_)'; top_test=est_smoke ;;
+  estimator) default_output=dv/mutants/est_mutants.tsv; file_filter='^rtl/dh_(?!est_)'; top_test=smoke ;;
   *) echo "ERROR: unknown block $block" >&2; exit 2 ;;
 esac
 [ -n "$output" ] || output=$default_output
