@@ -18,7 +18,7 @@
 #                           [--block detector|estimator]
 # --block picks the block's RTL files, its default table and its top-level test: the detector's rtl/dh_*.sv
 # without rtl/dh_est_*.sv into mutants.tsv, or the channel estimator's rtl/dh_est_*.sv into est_mutants.tsv,
-# whose top-level test is est_top/smoke.
+# whose top-level test is est_top/random_mix_a, with row IDs E01 on.
 # The table is drawn once; --append adds rows for lines not yet in it, and nothing is ever redrawn.
 # New rows are numbered after the highest ID ever committed in the table, so retired IDs stay retired.
 # --control and --data set how many lines of each class a draw adds (15 each by default), so that a
@@ -53,8 +53,8 @@ while [ $# -gt 0 ]; do
 done
 
 case "$block" in
-  detector) default_output=dv/mutants/mutants.tsv; file_filter='^rtl/dh_est_' ;;
-  estimator) default_output=dv/mutants/est_mutants.tsv; file_filter='^rtl/dh_(?!est_)'; top_test=smoke ;;
+  detector) default_output=dv/mutants/mutants.tsv; file_filter='^rtl/dh_est_'; id_prefix=M ;;
+  estimator) default_output=dv/mutants/est_mutants.tsv; file_filter='^rtl/dh_(?!est_)'; top_test=random_mix_a; id_prefix=E ;;
   *) echo "ERROR: unknown block $block" >&2; exit 2 ;;
 esac
 [ -n "$output" ] || output=$default_output
@@ -226,16 +226,17 @@ if [ -e "$output" ]; then
     > "$work/taken.txt"
 fi
 # A retired row's line stays out too, by its text alone, as its number belongs to an older version
-git log -p --format= -- "$output" 2>/dev/null | sed -n -E 's/^[-+](M[0-9]+\t.*)/\1/p' \
+git log -p --format= -- "$output" 2>/dev/null | sed -n -E "s/^[-+](${id_prefix}[0-9]+\t.*)/\1/p" \
   | awk -F'\t' '{ t = $6; gsub(/[ \t]+/, " ", t); print $3 ":" t }' >> "$work/taken.txt"
 # A new row is numbered after every row ever drawn, so that a retired ID is never reused: the highest ID
 # in the table, in the waivers and in any committed version of the table
 {
   [ ! -e "$output" ] || awk -F'\t' 'NR > 1 { print $1 }' "$output"
   [ ! -e dv/mutants/waivers.tsv ] || cut -f1 dv/mutants/waivers.tsv
-  git log -p --format= -- "$output" 2>/dev/null | sed -n -E 's/^[-+](M[0-9]+)\t.*/\1/p'
+  git log -p --format= -- "$output" 2>/dev/null | sed -n -E "s/^[-+](${id_prefix}[0-9]+)\t.*/\1/p"
 } > "$work/ids.txt"
-next_id=$(awk '/^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$work/ids.txt")
+next_id=$(awk -v prefix="$id_prefix" '$1 ~ "^" prefix "[0-9]+$" { n = substr($1, 2) + 0; if (n > max) max = n }
+  END { print max + 1 }' "$work/ids.txt")
 
 : > "$work/rows.tsv"
 for class in control data; do
@@ -262,7 +263,7 @@ header=1
   id=$next_id
   while IFS=$'\t' read -r file line class _ old new; do
     IFS=$'\t' read -r unit test < <(test_of "$file")
-    printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$class" "$old" "$new" "$test"
+    printf '%s%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id_prefix" "$id" "$unit" "$file" "$line" "$class" "$old" "$new" "$test"
     id=$((id + 1))
   done < "$work/rows.tsv"
 } >> "$output"

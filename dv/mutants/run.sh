@@ -37,7 +37,7 @@ while [ $# -gt 0 ]; do
     --jobs) jobs=$2; shift 2 ;;
     --timeout) timeout=$2; shift 2 ;;
     all) shift ;;
-    M*) ids+=("$1"); shift ;;
+    [ME][0-9]*) ids+=("$1"); shift ;;
     *) echo "usage: $0 [--table FILE] [--units FILE] [--team-benches LIST] [--jobs N] [--timeout S] [all | ID...]" >&2
        exit 2 ;;
   esac
@@ -224,7 +224,7 @@ run_one() {
   fi
   status=$?
 
-  result=$(grep -E "^(PASS|FAIL) ${bench}/${name} " "$log" | head -n 1)
+  result=$(grep -E "^(PASS|FAIL) ${bench}/${name}(@[^ ]*)? " "$log" | head -n 1)
   if [ -z "$result" ]; then
     echo "error" > "$copy/result"
   elif [[ "$result" == PASS* ]]; then
