@@ -312,9 +312,9 @@ cycles, and AXI4-Stream stability is checked on all three streams.
        that grows by 0.35 degrees a tone every symbol (the outer pilots at tone 21 from the centre turn about
        0.13 rad more each symbol, as at 40 ppm in the 1,024-tone map), smoothing off. Every seventh data tone
        and both band edges are kept (9 data tones), so that a symbol costs the detector 72 cycles, close to
-       the 64 of the input. Beside the bit-exact checks, at most 1 % of the hard decisions (LLR signs) may differ from
-       the bits sent. This bound only shows that the loop keeps lock, because a loop that loses it inverts
-       whole symbols. The accuracy figures come from the accuracy run.
+       the 64 of the input. Beside the bit-exact checks, at most 1 % of the hard decisions (LLR signs) may
+       differ from the bits sent. This bound only shows that the loop keeps lock, because a loop that loses
+       it inverts whole symbols. The accuracy figures come from the accuracy run.
      - ER-3
    * - ``e2e_long_slope_off``
      - the first 120 symbols of the same packet with CTRL.SLOPE clear must miss that bound, so the check can
@@ -327,7 +327,8 @@ Results
 The bench was run with the runner in Verilator (``make test TEST_ARGS="--only est_e2e"``) and by hand in the
 team simulator, on the same commit and on a machine shared with other runs (a load of about 20 on 8 cores),
 so the times are wall-clock seconds under that load. The Verilator build of the bench (both blocks in
-``4x4_t64``) took 463 CPU seconds: 193 to convert and 270 to compile.
+``4x4_t64``, C++ at -O0) took 445 CPU seconds: 181 to convert and 264 to compile. The team simulator's
+times include its compile.
 
 .. list-table::
    :header-rows: 1
@@ -337,31 +338,31 @@ so the times are wall-clock seconds under that load. The Verilator build of the 
      - Team simulator
      - Measured
    * - ``e2e_smoke``
-     - pass, 64 s
+     - pass, 39 s
      - pass, 90 s
      - commit 130 cycles after TLAST at most
    * - ``e2e_new_set``
-     - pass, 83 s
+     - pass, 68 s
      - pass, 73 s
      - 624 vectors, all with their own set
    * - ``e2e_detector_reset``
-     - pass, 44 s
+     - pass, 40 s
      - pass, 53 s
      - one time-out, 104 vectors with error code 1, 17 vectors lost in the reset
    * - ``e2e_estimator_reset``
-     - pass, 38 s
-     - fails on an RTL assertion (known issue below)
+     - pass, 36 s
+     - fails on an RTL assertion (below)
      - packets 2 and 3 in banks 1 and 0
    * - ``e2e_backpressure``
-     - pass, 87 s
+     - pass, 77 s
      - pass, 71 s
      - 3,447 input stall cycles on a first-symbol beat waiting for a context
    * - ``e2e_long``
-     - pass, 180 s
+     - pass, 167 s
      - pass, 132 s
      - no hard-decision bit error in 43,200
    * - ``e2e_long_slope_off``
-     - SLOPE_OFF_VERILATOR
+     - pass, 69 s
      - pass, 67 s
      - 7,174 bit errors in 17,280 (42 %)
 
