@@ -8,7 +8,9 @@ clamped PED estimate were reviewed the same way before they were built, by a rev
 requirements, the specification and the change, who worked weak and strong tones in one set, zero noise, a
 zero channel and a saturated y over weak and ordinary channels through the integer arithmetic (R-15 to
 R-18). The table keeps each finding, the fix
-that the specification now carries, and the test or run that covers it.
+that the specification now carries, and the test or run that covers it. The channel estimator's plan was
+reviewed the same way before its design, by a reviewer given the requirements, the plan and the detector's
+interface specification (ER-1 to ER-5).
 
 .. list-table::
    :header-rows: 1
@@ -154,3 +156,47 @@ that the specification now carries, and the test or run that covers it.
        column, that the weight is zero at bexp = 15, and that the zero tone with zero noise is the one case
        the relative bound cannot apply to.
      - preprocessor unit test (zero channel, zero column, equal columns, zero noise)
+   * - ER-1
+     - The estimator waits for the consumer's commit after a set's TLAST. The detector accepts packet P's
+       TLAST, is reset alone 50 cycles later and never commits P. P's vectors wait for the commit, P + 1's
+       TLAST waits for P's last vector, the slots fill and ``s_fft`` stalls until the estimator is reset.
+     - high
+     - The wait is bounded by COMMIT_TIMEOUT (256 cycles after reset, above the detector's 160). On time-out
+       the vectors are released, STATUS.COMMIT_TIMEOUT is set and TIMEOUTS counts up.
+     - end-to-end test ``est_e2e/e2e_detector_reset`` (the detector reset alone 8 cycles after TLAST), and
+       ``est_top/commit_timeout`` (the window's edges)
+   * - ER-2
+     - With the commit wait turned off, vectors leave one cycle after the set's TLAST, while the detector
+       commits up to 160 cycles later, so the first 16 to 20 vectors of every packet use the previous packet's
+       channel.
+     - high
+     - No such option. Vectors always wait for a commit after the set's TLAST, and a consumer that switches at
+       TLAST ties ``commit_i`` high.
+     - ``est_e2e/e2e_new_set`` (8 packets, each with its own channel, every vector's bank bit and LLRs
+       against the chained models); with ``commit_i`` tied high it fails on the first vectors
+   * - ER-3
+     - A slope measured against the training channel wraps: at 40 ppm the outer pilots turn by about
+       0.12 rad a symbol, so the pilot sum flips sign near symbol 24 and inverts whole symbols, and a
+       first-order filter lags the growing slope.
+     - high
+     - A second-order loop per packet predicts phase and slope from the previous symbol and their rates,
+       turns the pilots back by the prediction, and updates phase, slope and both rates from the residual.
+     - ``est_e2e/e2e_long`` (300 data symbols, carrier ramp, growing slope, phase noise) and
+       ``est_e2e/e2e_long_slope_off`` (the same with the slope off fails), ``est_top/long_ramp``,
+       ``make accuracy-est``
+   * - ER-4
+     - In the 8x8 build the set leaves at the detector's 128 cycles a tone, so the data symbols that arrive
+       meanwhile need more than the N_LTF + 4 slots of the plan, and ``s_fft`` stalls for about 45,000 cycles.
+     - medium
+     - N_SLOTS per build is N_LTF + ceil((996 CHAN_II + 256) / T_sym) + 2: 6, 8 and 18 for 2, 4 and 8
+       antennas.
+     - ``est_top/detector_pace_full``, ``detector_pace_2x2_full`` and ``detector_pace_8x8_full`` (back-to-back
+       packets at 1,024 tones with both outputs at the detector's pace, no ``s_fft`` stall)
+   * - ER-5
+     - Two contexts, but a new packet is taken whenever a slot is free: with the output held, P still has a
+       vector waiting, P + 1 holds its set and data, and P + 2's first beat overwrites a context in use.
+     - medium
+     - A context is taken at a packet's first beat and freed after its last vector, and a first-symbol beat
+       waits while the next context is held.
+     - ``est_top/three_in_flight`` and ``est_e2e/e2e_backpressure`` (3,447 cycles of a first-symbol beat
+       waiting for a context, every beat checked)
