@@ -30,6 +30,12 @@ with P the 802.11 P matrix: for 4 streams the rows (1, -1, 1, 1), (1, 1, -1, 1),
 for 2 streams its upper left 2 x 2 block; for 8 streams [[P4, P4], [P4, -P4]]. S is exact (``LS_W`` bits) and
 worth 2^-12 / N_LTF. Untrained tones have no S.
 
+The estimator takes each tone's phase as constant over the N_LTF training symbols and does not track phase in
+them. A drift of d a symbol during the training leaves about (N_LTF - 1) d / 2 on every data symbol, because the
+pilot references carry the phase of training symbol 0 (P^T w = N_LTF e_0 for w the first column of P) while H
+carries the mean over the training, and the P decoding mixes the streams. The accuracy run measures both cases
+(``make accuracy-est``, ``dv/accuracy/est_results.rst``).
+
 Smoothing
 ---------
 
