@@ -301,9 +301,23 @@ module dh_est_channel_pilots
     square_q <= SQUARE_W'(diff_q * diff_q);
   end
 
-  // Inverse step: the remainder stays below 2Q, so one subtraction of REM_W bits decides each bit
+  // Inverse step: the remainder stays below 2Q, so one subtraction of REM_W bits decides each bit. It is
+  // formed as ~Q + 1 added in two halves, the upper one for both carries of the lower, kept apart so that
+  // synthesis does not rebuild the upper one behind the lower one's carry.
+  localparam int unsigned TRIAL_CUT = REM_W / 2;
+  logic [REM_W-1:0] trial_operand;
+  (* keep *) logic [TRIAL_CUT:0] trial_low;
+  (* keep *) logic [REM_W-TRIAL_CUT-1:0] trial_high_0;
+  (* keep *) logic [REM_W-TRIAL_CUT-1:0] trial_high_1;
+
+  assign trial_operand = ~REM_W'(q_sum_q);
+  assign trial_low = {1'b0, remainder_q[TRIAL_CUT-1:0]} + {1'b0, trial_operand[TRIAL_CUT-1:0]}
+      + (TRIAL_CUT + 1)'(1);
+  assign trial_high_0 = remainder_q[REM_W-1:TRIAL_CUT] + trial_operand[REM_W-1:TRIAL_CUT];
+  assign trial_high_1 = remainder_q[REM_W-1:TRIAL_CUT] + trial_operand[REM_W-1:TRIAL_CUT] + 1'b1;
+
   always_ff @(posedge clk_i) begin
-    trial_q <= remainder_q - REM_W'(q_sum_q);
+    trial_q <= {trial_low[TRIAL_CUT] ? trial_high_1 : trial_high_0, trial_low[TRIAL_CUT-1:0]};
   end
 
   // kbar = floor((sum of k_m + floor(N_P / 2)) / N_P), from the finish cycle

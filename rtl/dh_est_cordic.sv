@@ -3,9 +3,12 @@
 // iteration per stage after a stage that folds the operand into the first quadrant range. An operation can
 // enter in every cycle and leaves CORDIC_LAT cycles later from the last iteration's registers, with its tag.
 // The datapath is IN_W + 2 bits wide, enough for the CORDIC gain on a full-scale operand in any direction.
-// Every add is split in two halves with the upper half formed for both carries, and each stage's direction
-// is decided at the end of the stage before, in register copies for each coordinate, so no carry chain
-// runs the full width and no select spans a whole stage.
+// Every add of an iteration is cut in three sections with the upper two formed for both carries, and each
+// stage's direction is decided at the end of the stage before, in register copies for each coordinate, so
+// no carry chain runs the full width and no select spans a whole stage. The fold stage loads only with an
+// operation, which keeps the caller's operand select off its data path. The iteration registers load in
+// every cycle, because an enable from the valid chain would reach every bit of a stage, and only the valid
+// chain tells operations from idle cycles.
 `include "dh_assert.svh"
 
 module dh_est_cordic
@@ -166,14 +169,7 @@ module dh_est_cordic
     logic [CORDIC_ITER-2:0] vectoring_q;
 
     always_ff @(posedge clk_i) begin
-      if (in_valid_i) begin
-        vectoring_q[0] <= in_vectoring_i;
-      end
-      for (int i = 0; i + 2 < CORDIC_ITER; i++) begin
-        if (valid_q[i]) begin
-          vectoring_q[i+1] <= vectoring_q[i];
-        end
-      end
+      vectoring_q <= {vectoring_q[CORDIC_ITER-3:0], in_vectoring_i};
     end
 
     assign vectoring = vectoring_q;
@@ -182,8 +178,10 @@ module dh_est_cordic
   end
 
   // Iterations
-  localparam int unsigned COORD_LOW_W = OUT_W / 2;
-  localparam int unsigned ANGLE_LOW_W = ANGLE_W / 2;
+  localparam int unsigned COORD_CUT_0 = OUT_W / 3;
+  localparam int unsigned COORD_CUT_1 = 2 * OUT_W / 3;
+  localparam int unsigned ANGLE_CUT_0 = ANGLE_W / 3;
+  localparam int unsigned ANGLE_CUT_1 = 2 * ANGLE_W / 3;
 
   for (genvar i = 0; i < CORDIC_ITER; i++) begin : g_iter
     localparam logic [ANGLE_W-1:0] ATAN = cordic_atan(i);
@@ -196,17 +194,61 @@ module dh_est_cordic
     coord_t x_next;
     coord_t y_next;
     logic [ANGLE_W-1:0] z_next;
-    // Halves of each sum, the upper one for both carries of the lower, kept apart so that synthesis
-    // does not rebuild the upper one behind the lower one's carry
-    (* keep *) logic [COORD_LOW_W:0] x_low;
-    (* keep *) logic [OUT_W-COORD_LOW_W-1:0] x_high_0;
-    (* keep *) logic [OUT_W-COORD_LOW_W-1:0] x_high_1;
-    (* keep *) logic [COORD_LOW_W:0] y_low;
-    (* keep *) logic [OUT_W-COORD_LOW_W-1:0] y_high_0;
-    (* keep *) logic [OUT_W-COORD_LOW_W-1:0] y_high_1;
-    (* keep *) logic [ANGLE_LOW_W:0] z_low;
-    (* keep *) logic [ANGLE_W-ANGLE_LOW_W-1:0] z_high_0;
-    (* keep *) logic [ANGLE_W-ANGLE_LOW_W-1:0] z_high_1;
+    // Each sum is cut in three sections, the upper two formed for both carries of the one below and
+    // kept apart so that synthesis does not rebuild them behind that carry
+    coord_t [1:0] coord_q;
+    coord_t [1:0] coord_operand;
+    logic [1:0] coord_carry;
+    coord_t [1:0] coord_next;
+
+    assign coord_q       = {y_q[i], x_q[i]};
+    assign coord_operand = {y_operand, x_operand};
+    assign coord_carry   = {!dir_y_q[i][0], dir_x_q[i][0]};
+
+    for (genvar k = 0; k < 2; k++) begin : g_coord
+      (* keep *) logic [COORD_CUT_0:0] low;
+      (* keep *) logic [COORD_CUT_1-COORD_CUT_0:0] mid_0;
+      (* keep *) logic [COORD_CUT_1-COORD_CUT_0:0] mid_1;
+      (* keep *) logic [OUT_W-COORD_CUT_1-1:0] top_0;
+      (* keep *) logic [OUT_W-COORD_CUT_1-1:0] top_1;
+      logic [COORD_CUT_1-COORD_CUT_0:0] mid;
+
+      assign low = {1'b0, coord_q[k][COORD_CUT_0-1:0]} + {1'b0, coord_operand[k][COORD_CUT_0-1:0]}
+          + (COORD_CUT_0 + 1)'(coord_carry[k]);
+      assign mid_0 = {1'b0, coord_q[k][COORD_CUT_1-1:COORD_CUT_0]}
+          + {1'b0, coord_operand[k][COORD_CUT_1-1:COORD_CUT_0]};
+      assign mid_1 = {1'b0, coord_q[k][COORD_CUT_1-1:COORD_CUT_0]}
+          + {1'b0, coord_operand[k][COORD_CUT_1-1:COORD_CUT_0]} + 1'b1;
+      assign top_0 = coord_q[k][OUT_W-1:COORD_CUT_1] + coord_operand[k][OUT_W-1:COORD_CUT_1];
+      assign top_1 = coord_q[k][OUT_W-1:COORD_CUT_1] + coord_operand[k][OUT_W-1:COORD_CUT_1] + 1'b1;
+      assign mid = low[COORD_CUT_0] ? mid_1 : mid_0;
+      assign coord_next[k] = {
+        mid[COORD_CUT_1-COORD_CUT_0] ? top_1 : top_0,
+        mid[COORD_CUT_1-COORD_CUT_0-1:0],
+        low[COORD_CUT_0-1:0]
+      };
+    end
+
+    (* keep *) logic [ANGLE_CUT_0:0] z_low;
+    (* keep *) logic [ANGLE_CUT_1-ANGLE_CUT_0:0] z_mid_0;
+    (* keep *) logic [ANGLE_CUT_1-ANGLE_CUT_0:0] z_mid_1;
+    (* keep *) logic [ANGLE_W-ANGLE_CUT_1-1:0] z_top_0;
+    (* keep *) logic [ANGLE_W-ANGLE_CUT_1-1:0] z_top_1;
+    logic [ANGLE_CUT_1-ANGLE_CUT_0:0] z_mid;
+
+    assign z_low = {1'b0, z_q[i][ANGLE_CUT_0-1:0]} + {1'b0, z_operand[ANGLE_CUT_0-1:0]}
+        + (ANGLE_CUT_0 + 1)'(dir_z_q[i][0]);
+    assign z_mid_0 = {1'b0, z_q[i][ANGLE_CUT_1-1:ANGLE_CUT_0]} + {1'b0, z_operand[ANGLE_CUT_1-1:ANGLE_CUT_0]};
+    assign z_mid_1 = {1'b0, z_q[i][ANGLE_CUT_1-1:ANGLE_CUT_0]} + {1'b0, z_operand[ANGLE_CUT_1-1:ANGLE_CUT_0]}
+        + 1'b1;
+    assign z_top_0 = z_q[i][ANGLE_W-1:ANGLE_CUT_1] + z_operand[ANGLE_W-1:ANGLE_CUT_1];
+    assign z_top_1 = z_q[i][ANGLE_W-1:ANGLE_CUT_1] + z_operand[ANGLE_W-1:ANGLE_CUT_1] + 1'b1;
+    assign z_mid = z_low[ANGLE_CUT_0] ? z_mid_1 : z_mid_0;
+    assign z_next = {
+      z_mid[ANGLE_CUT_1-ANGLE_CUT_0] ? z_top_1 : z_top_0,
+      z_mid[ANGLE_CUT_1-ANGLE_CUT_0-1:0],
+      z_low[ANGLE_CUT_0-1:0]
+    };
 
     // x' = x - d asr(y, i), y' = y + d asr(x, i), z' = z - d atan_i, with a subtraction as ~b + 1. Each
     // direction copy drives a quarter of its coordinate.
@@ -222,31 +264,14 @@ module dh_est_cordic
       assign z_operand[b] = ATAN[b] ^ dir_z_q[i][b*DIR_COPIES/ANGLE_W];
     end
 
-    assign x_low = {1'b0, x_q[i][COORD_LOW_W-1:0]} + {1'b0, x_operand[COORD_LOW_W-1:0]}
-        + (COORD_LOW_W + 1)'(dir_x_q[i][0]);
-    assign x_high_0 = x_q[i][OUT_W-1:COORD_LOW_W] + x_operand[OUT_W-1:COORD_LOW_W];
-    assign x_high_1 = x_q[i][OUT_W-1:COORD_LOW_W] + x_operand[OUT_W-1:COORD_LOW_W] + 1'b1;
-    assign x_next = {x_low[COORD_LOW_W] ? x_high_1 : x_high_0, x_low[COORD_LOW_W-1:0]};
-
-    assign y_low = {1'b0, y_q[i][COORD_LOW_W-1:0]} + {1'b0, y_operand[COORD_LOW_W-1:0]}
-        + (COORD_LOW_W + 1)'(!dir_y_q[i][0]);
-    assign y_high_0 = y_q[i][OUT_W-1:COORD_LOW_W] + y_operand[OUT_W-1:COORD_LOW_W];
-    assign y_high_1 = y_q[i][OUT_W-1:COORD_LOW_W] + y_operand[OUT_W-1:COORD_LOW_W] + 1'b1;
-    assign y_next = {y_low[COORD_LOW_W] ? y_high_1 : y_high_0, y_low[COORD_LOW_W-1:0]};
-
-    assign z_low = {1'b0, z_q[i][ANGLE_LOW_W-1:0]} + {1'b0, z_operand[ANGLE_LOW_W-1:0]}
-        + (ANGLE_LOW_W + 1)'(dir_z_q[i][0]);
-    assign z_high_0 = z_q[i][ANGLE_W-1:ANGLE_LOW_W] + z_operand[ANGLE_W-1:ANGLE_LOW_W];
-    assign z_high_1 = z_q[i][ANGLE_W-1:ANGLE_LOW_W] + z_operand[ANGLE_W-1:ANGLE_LOW_W] + 1'b1;
-    assign z_next = {z_low[ANGLE_LOW_W] ? z_high_1 : z_high_0, z_low[ANGLE_LOW_W-1:0]};
+    assign x_next = coord_next[0];
+    assign y_next = coord_next[1];
 
     always_ff @(posedge clk_i) begin
-      if (valid_q[i]) begin
-        tag_q[i+1] <= tag_q[i];
-        x_q[i+1]   <= x_next;
-        y_q[i+1]   <= y_next;
-        z_q[i+1]   <= z_next;
-      end
+      tag_q[i+1] <= tag_q[i];
+      x_q[i+1]   <= x_next;
+      y_q[i+1]   <= y_next;
+      z_q[i+1]   <= z_next;
     end
 
     if (i + 1 < CORDIC_ITER) begin : g_next_direction
@@ -255,11 +280,9 @@ module dh_est_cordic
       assign direction = vectoring[i] ? y_next[OUT_W-1] : !z_next[ANGLE_W-1];
 
       always_ff @(posedge clk_i) begin
-        if (valid_q[i]) begin
-          dir_x_q[i+1] <= {DIR_COPIES{direction}};
-          dir_y_q[i+1] <= {DIR_COPIES{direction}};
-          dir_z_q[i+1] <= {DIR_COPIES{direction}};
-        end
+        dir_x_q[i+1] <= {DIR_COPIES{direction}};
+        dir_y_q[i+1] <= {DIR_COPIES{direction}};
+        dir_z_q[i+1] <= {DIR_COPIES{direction}};
       end
     end
   end

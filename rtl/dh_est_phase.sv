@@ -349,10 +349,12 @@ module dh_est_phase
       end
       // Each context forms its own prediction, so no sum waits for the context select
       for (int c = 0; c < N_CTX; c++) begin
+        if (state_q == ST_UPDATE && sym_ctx_q == 1'(c)) begin
+          next_phase_q[c] <= phase_new_q + phase_rate_new_q;
+          next_slope_q[c] <= slope_new_q + slope_rate_new_q;
+        end
         if (state_q == ST_SEND && sym_ctx_q == 1'(c)) begin
-          next_phase_q[c]     <= phase_q[c] + phase_rate_q[c];
-          next_neg_phase_q[c] <= '0 - phase_q[c] - phase_rate_q[c];
-          next_slope_q[c]     <= slope_q[c] + slope_rate_q[c];
+          next_neg_phase_q[c] <= '0 - next_phase_q[c];
         end
       end
       if (state_q == ST_UPDATE) begin
@@ -432,7 +434,7 @@ module dh_est_phase
         end
         ST_ANGLES: begin
           if (common_valid_q) begin
-            state_q <= sum_zero_q ? ST_ADD : ST_SLOPE;
+            state_q <= sum_zero_q ? ST_UPDATE : ST_SLOPE;
           end
         end
         ST_SLOPE: begin
@@ -442,7 +444,7 @@ module dh_est_phase
         end
         ST_GAIN: begin
           if (gain_pipe_q[GAIN_STAGES-1]) begin
-            state_q <= ST_ADD;
+            state_q <= ST_UPDATE;
           end
         end
         ST_ADD: state_q <= ST_UPDATE;
@@ -714,13 +716,12 @@ module dh_est_phase
       t1_theta_q <= pilot_zero_q[0] ? '0 : pilot_angle_q[0] - common_q;
       t1_dk_q    <= {3{pilot_dk_q[0]}};
     end
-    // (k_m - kbar) theta_m from the three bytes of theta_m, the top one signed
-    if (t1_valid_q) begin
-      for (int b = 0; b < 2; b++) begin
-        t2_piece_q[b] <= $signed({1'b0, t1_theta_q[b*PIECE_ANGLE_W+:PIECE_ANGLE_W]}) * t1_dk_q[b];
-      end
-      t2_piece_q[2] <= $signed(t1_theta_q[ANGLE_W-1:2*PIECE_ANGLE_W]) * t1_dk_q[2];
+    // (k_m - kbar) theta_m from the three bytes of theta_m, the top one signed. The products and the
+    // gain stages below load in every cycle from registers that hold, so no enable sits behind them.
+    for (int b = 0; b < 2; b++) begin
+      t2_piece_q[b] <= $signed({1'b0, t1_theta_q[b*PIECE_ANGLE_W+:PIECE_ANGLE_W]}) * t1_dk_q[b];
     end
+    t2_piece_q[2] <= $signed(t1_theta_q[ANGLE_W-1:2*PIECE_ANGLE_W]) * t1_dk_q[2];
     if (t2_valid_q) begin
       t2b_low_q  <= TERM_LOW_W'(t2_piece_q[0]) + (TERM_LOW_W'(t2_piece_q[1]) <<< PIECE_ANGLE_W);
       t2b_high_q <= t2_piece_q[2];
@@ -775,31 +776,27 @@ module dh_est_phase
         g0_t_q[p] <= t_sum;
       end
     end
-    if (gain_pipe_q[0]) begin
-      for (int c = 0; c < 3; c++) begin
-        for (int p = 0; p < 4; p++) begin
-          logic signed [CHUNK_W:0] chunk;
-          logic signed [PIECE_W:0] piece;
-          if (c == 2) begin
-            chunk = (CHUNK_W + 1)'($signed(g0_t_q[p][T_W-1:2*CHUNK_W]));
-          end else begin
-            chunk = $signed({1'b0, g0_t_q[p][c*CHUNK_W+:CHUNK_W]});
-          end
-          if (p == 3) begin
-            piece = $signed({2'b0, sym_inv_q_q[c][INVQ_W-1:3*PIECE_W]});
-          end else begin
-            piece = $signed({1'b0, sym_inv_q_q[c][p*PIECE_W+:PIECE_W]});
-          end
-          g1_piece_q[c][p] <= chunk * piece;
+    for (int c = 0; c < 3; c++) begin
+      for (int p = 0; p < 4; p++) begin
+        logic signed [CHUNK_W:0] chunk;
+        logic signed [PIECE_W:0] piece;
+        if (c == 2) begin
+          chunk = (CHUNK_W + 1)'($signed(g0_t_q[p][T_W-1:2*CHUNK_W]));
+        end else begin
+          chunk = $signed({1'b0, g0_t_q[p][c*CHUNK_W+:CHUNK_W]});
         end
+        if (p == 3) begin
+          piece = $signed({2'b0, sym_inv_q_q[c][INVQ_W-1:3*PIECE_W]});
+        end else begin
+          piece = $signed({1'b0, sym_inv_q_q[c][p*PIECE_W+:PIECE_W]});
+        end
+        g1_piece_q[c][p] <= chunk * piece;
       end
     end
-    if (gain_pipe_q[1]) begin
-      for (int c = 0; c < 3; c++) begin
-        for (int h = 0; h < 2; h++) begin
-          g1_slice_q[c][h] <= SLICE_W'($signed(g1_piece_q[c][2*h])) +
-              (SLICE_W'($signed(g1_piece_q[c][2*h+1])) <<< PIECE_W);
-        end
+    for (int c = 0; c < 3; c++) begin
+      for (int h = 0; h < 2; h++) begin
+        g1_slice_q[c][h] <= SLICE_W'($signed(g1_piece_q[c][2*h])) +
+            (SLICE_W'($signed(g1_piece_q[c][2*h+1])) <<< PIECE_W);
       end
     end
     if (gain_pipe_q[2]) begin
@@ -807,12 +804,10 @@ module dh_est_phase
         g2_chunk_q[c] <= (CHUNK_PROD_W'(g1_slice_q[c][1]) <<< INVQ_LO_W) + CHUNK_PROD_W'(g1_slice_q[c][0]);
       end
     end
-    if (gain_pipe_q[3]) begin
-      g3_upper_q <= {
-        g3_low[GAIN_CUT] ? g3_high_1 : g3_high_0, g3_low[GAIN_CUT-1:0], g2_chunk_q[1][CHUNK_W-1:0]
-      };
-      g3_lo_q <= g2_chunk_q[0];
-    end
+    g3_upper_q <= {
+      g3_low[GAIN_CUT] ? g3_high_1 : g3_high_0, g3_low[GAIN_CUT-1:0], g2_chunk_q[1][CHUNK_W-1:0]
+    };
+    g3_lo_q <= g2_chunk_q[0];
     if (gain_pipe_q[4]) begin
       g4_low_q  <= {1'b0, g3_upper_q[LOW_SPLIT-1:0], CHUNK_W'(0)} + LOW_W'(g3_lo_q);
       g4_high_q <= g3_upper_q[UPPER_W-1:LOW_SPLIT];
@@ -860,14 +855,14 @@ module dh_est_phase
   assign phase_rate_new = old_phase_rate_q + common_step_q;
   assign slope_rate_new = slope_en_q ? old_slope_rate_q + slope_step_q : '0;
 
-  // The new state is registered a cycle before it is written
+  // The new state is summed in every cycle from registers that hold through the symbol, and written a
+  // cycle after its last operand has settled. A symbol without pilots reaches the update right after
+  // its take, so it waits a cycle in ST_ADD for these sums.
   always_ff @(posedge clk_i) begin
-    if (state_q == ST_ADD) begin
-      phase_new_q      <= phase_new;
-      slope_new_q      <= slope_new;
-      phase_rate_new_q <= phase_rate_new;
-      slope_rate_new_q <= slope_rate_new;
-    end
+    phase_new_q      <= phase_new;
+    slope_new_q      <= slope_new;
+    phase_rate_new_q <= phase_rate_new;
+    slope_rate_new_q <= slope_rate_new;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

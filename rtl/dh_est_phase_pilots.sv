@@ -338,11 +338,12 @@ module dh_est_phase_pilots
     end
     if (corr_pipe_q[0]) begin
       p1_dk_q <= op_dk_q;
-      for (int r = 0; r < N_ANT; r++) begin
-        for (int k = 0; k < 4; k++) begin
-          for (int q = 0; q < 4; q++) begin
-            prod_q[r][k][q] <= $signed(op_gref_q[r][k][q]) * $signed(op_sample_q[r][k][q]);
-          end
+    end
+    // The products load in every cycle from operand registers that hold, so no enable sits behind them
+    for (int r = 0; r < N_ANT; r++) begin
+      for (int k = 0; k < 4; k++) begin
+        for (int q = 0; q < 4; q++) begin
+          prod_q[r][k][q] <= $signed(op_gref_q[r][k][q]) * $signed(op_sample_q[r][k][q]);
         end
       end
     end

@@ -49,7 +49,8 @@ module dh_est_rotate
     output dh_est_rotate_ev_t ev_o
 );
 
-  localparam int unsigned OUT_DEPTH = 32;
+  // Credits cover every beat in flight from its slot read to the buffer, about 36 cycles
+  localparam int unsigned OUT_DEPTH = 64;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH) + 1;
   localparam int unsigned COS_IN_W = 16;
   localparam int unsigned COS_OUT_W = COS_IN_W + 2;
