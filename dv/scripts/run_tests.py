@@ -59,7 +59,8 @@ TEAM_SIM_TOP_SKIP = "Verilator runs it in this build; the team simulator runs th
 # tests run for seconds, so builds are compiled without optimization. A bench (or bench@build) named
 # here runs long enough to repay -O1: without optimization the K_MAX 16 sorter tests passed the
 # 300-second limit on a loaded machine, the 2x2 tree-layer chain took two minutes, and the estimator's
-# end-to-end bench with the detector ran its long packet in 167 s.
+# end-to-end bench with the detector ran its long packet in 167 s, and the estimator's full-size 8x8 test at the
+# detector's pace in 267 s.
 CXX_OPT_DEFAULT = "-O0"
 CXX_OPT = {
     "kbest_sorter": "-O1",
@@ -67,6 +68,7 @@ CXX_OPT = {
     "kbest_sorter_k16": "-O1",
     "tree_layer": "-O1",
     "est_e2e": "-O1",
+    "est_top@8x8": "-O1",
 }
 # Unit benches whose Verilator builds take as long as the top level's, started with it; a compile of at
 # least HEAVY_FILES groups of generated files waits for half the cores rather than start on one
