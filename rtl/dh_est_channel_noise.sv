@@ -56,7 +56,21 @@ module dh_est_channel_noise
   /* verilator lint_on UNUSEDSIGNAL */
 
   // floor((A + h) / 2^s) as floor((floor(A / 2^(s-1)) + C) / 2)
-  assign rounded = (NSUM_W'(sum_q >> LOW_SHIFT) + NSUM_W'(count_q)) >> 1;
+  // The sum is formed in two parts, the upper one for both carries of the lower, kept apart so that
+  // synthesis does not rebuild it behind the lower one's carry
+  localparam int unsigned ROUND_CUT = NSUM_W / 2;
+  logic [NSUM_W-1:0] shifted_sum;
+  logic [NSUM_W-1:0] count_wide;
+  (* keep *) logic [ROUND_CUT:0] round_low;
+  (* keep *) logic [NSUM_W-ROUND_CUT-1:0] round_high_0;
+  (* keep *) logic [NSUM_W-ROUND_CUT-1:0] round_high_1;
+
+  assign shifted_sum = sum_q >> LOW_SHIFT;
+  assign count_wide = NSUM_W'(count_q);
+  assign round_low = {1'b0, shifted_sum[ROUND_CUT-1:0]} + {1'b0, count_wide[ROUND_CUT-1:0]};
+  assign round_high_0 = shifted_sum[NSUM_W-1:ROUND_CUT] + count_wide[NSUM_W-1:ROUND_CUT];
+  assign round_high_1 = shifted_sum[NSUM_W-1:ROUND_CUT] + count_wide[NSUM_W-1:ROUND_CUT] + 1'b1;
+  assign rounded = {round_low[ROUND_CUT] ? round_high_1 : round_high_0, round_low[ROUND_CUT-1:0]} >> 1;
   assign limit = NSUM_W'(count_q) << QUOTIENT_W;
   assign too_large = (dividend_q >= limit);
 

@@ -222,6 +222,8 @@ module dh_est_phase
   logic pilot_valid_q;
   rot_t pilot_re_q;
   rot_t pilot_im_q;
+  logic [PILOT_IDX_W-1:0] pilot_index_q;
+  dk_t pilot_tag_dk_q;
   sum_t sum_re_q;
   sum_t sum_im_q;
   logic sum_issue;
@@ -521,9 +523,9 @@ module dh_est_phase
       r2_re_q    <= r1_minus_q ? -PILOT_W'(r1_re_q) : PILOT_W'(r1_re_q);
       r2_im_q    <= r1_minus_q ? -PILOT_W'(r1_im_q) : PILOT_W'(r1_im_q);
       r2_dk_q    <= r1_dk_q[0];
-      for (int b = 0; b < 3; b++) begin
-        r2_beta_q[b] <= $signed({1'b0, slope_pred_q[b*PIECE_ANGLE_W+:PIECE_ANGLE_W]}) * r1_dk_q[b];
-      end
+    end
+    for (int b = 0; b < 3; b++) begin
+      r2_beta_q[b] <= $signed({1'b0, slope_pred_q[b*PIECE_ANGLE_W+:PIECE_ANGLE_W]}) * r1_dk_q[b];
     end
     if (r2_valid_q) begin
       r2b_index_q <= r2_index_q;
@@ -542,7 +544,9 @@ module dh_est_phase
     end
   end
 
-  // CORDIC: the derotations, then each pilot's angle straight from its derotation, then the sum's angle
+  // CORDIC: the derotations, then each pilot's angle from its registered derotation, then the sum's angle.
+  // The derotation is registered before it goes back in, to keep the output's decode and the operand
+  // select apart.
   assign derotated = cordic_out_valid && (cordic_out_tag.op == OP_DEROTATE);
   assign pilot_re  = ROT_W'(cordic_out_x);
   assign pilot_im  = ROT_W'(cordic_out_y);
@@ -560,15 +564,15 @@ module dh_est_phase
     cordic_tag.dk    = r3_dk_q;
     if (r3_valid_q) begin
       cordic_valid = 1'b1;
-    end else if (derotated) begin
+    end else if (pilot_valid_q) begin
       cordic_valid     = 1'b1;
       cordic_vectoring = 1'b1;
-      cordic_x         = SUM_W'(pilot_re);
-      cordic_y         = SUM_W'(pilot_im);
+      cordic_x         = SUM_W'(pilot_re_q);
+      cordic_y         = SUM_W'(pilot_im_q);
       cordic_tag.op    = OP_PILOT_ANGLE;
-      cordic_tag.index = cordic_out_tag.index;
-      cordic_tag.zero  = (pilot_re == '0) && (pilot_im == '0);
-      cordic_tag.dk    = cordic_out_tag.dk;
+      cordic_tag.index = pilot_index_q;
+      cordic_tag.zero  = (pilot_re_q == '0) && (pilot_im_q == '0);
+      cordic_tag.dk    = pilot_tag_dk_q;
     end else if (sum_issue) begin
       cordic_valid     = 1'b1;
       cordic_vectoring = 1'b1;
@@ -650,8 +654,10 @@ module dh_est_phase
 
   always_ff @(posedge clk_i) begin
     if (derotated) begin
-      pilot_re_q <= pilot_re;
-      pilot_im_q <= pilot_im;
+      pilot_re_q     <= pilot_re;
+      pilot_im_q     <= pilot_im;
+      pilot_index_q  <= cordic_out_tag.index;
+      pilot_tag_dk_q <= cordic_out_tag.dk;
     end
     if (take) begin
       sum_re_q <= '0;
@@ -711,9 +717,38 @@ module dh_est_phase
     end
   end
 
+  // The slope sum and each pilot's residual angle are formed in halves, the upper one for both carries
+  // of the lower, kept apart so that synthesis does not rebuild it behind the lower one's carry
+  localparam int unsigned ANGLE_CUT = ANGLE_W / 2;
+  angle_t slope_sum;
+  angle_t theta_difference;
+  angle_t common_inverse;
+  (* keep *) logic [ANGLE_CUT:0] slope_low;
+  (* keep *) logic [ANGLE_W-ANGLE_CUT-1:0] slope_high_0;
+  (* keep *) logic [ANGLE_W-ANGLE_CUT-1:0] slope_high_1;
+  (* keep *) logic [ANGLE_CUT:0] theta_low;
+  (* keep *) logic [ANGLE_W-ANGLE_CUT-1:0] theta_high_0;
+  (* keep *) logic [ANGLE_W-ANGLE_CUT-1:0] theta_high_1;
+
+  assign slope_low = {1'b0, slope_pred_q[ANGLE_CUT-1:0]} + {1'b0, slope_error_used_q[ANGLE_CUT-1:0]};
+  assign slope_high_0 = slope_pred_q[ANGLE_W-1:ANGLE_CUT] + slope_error_used_q[ANGLE_W-1:ANGLE_CUT];
+  assign slope_high_1 = slope_pred_q[ANGLE_W-1:ANGLE_CUT] + slope_error_used_q[ANGLE_W-1:ANGLE_CUT] + 1'b1;
+  assign slope_sum = {slope_low[ANGLE_CUT] ? slope_high_1 : slope_high_0, slope_low[ANGLE_CUT-1:0]};
+
+  // theta_m before swrap: vec(a_m) - e0 as vec(a_m) + ~e0 + 1
+  assign common_inverse = ~common_q;
+  assign theta_low = {1'b0, pilot_angle_q[0][ANGLE_CUT-1:0]} + {1'b0, common_inverse[ANGLE_CUT-1:0]}
+      + (ANGLE_CUT + 1)'(1);
+  assign theta_high_0 = pilot_angle_q[0][ANGLE_W-1:ANGLE_CUT] + common_inverse[ANGLE_W-1:ANGLE_CUT];
+  assign theta_high_1 = pilot_angle_q[0][ANGLE_W-1:ANGLE_CUT] + common_inverse[ANGLE_W-1:ANGLE_CUT]
+      + 1'b1;
+  assign theta_difference = {
+    theta_low[ANGLE_CUT] ? theta_high_1 : theta_high_0, theta_low[ANGLE_CUT-1:0]
+  };
+
   always_ff @(posedge clk_i) begin
     if (state_q == ST_SLOPE && theta_count_q != n_pilots) begin
-      t1_theta_q <= pilot_zero_q[0] ? '0 : pilot_angle_q[0] - common_q;
+      t1_theta_q <= pilot_zero_q[0] ? '0 : theta_difference;
       t1_dk_q    <= {3{pilot_dk_q[0]}};
     end
     // (k_m - kbar) theta_m from the three bytes of theta_m, the top one signed. The products and the
@@ -758,6 +793,33 @@ module dh_est_phase
   assign g3_high_0 = g3_a[GAIN_SUM_W-1:GAIN_CUT] + g3_b[GAIN_SUM_W-1:GAIN_CUT];
   assign g3_high_1 = g3_a[GAIN_SUM_W-1:GAIN_CUT] + g3_b[GAIN_SUM_W-1:GAIN_CUT] + 1'b1;
 
+  // Each chunk's slices are summed above bit INVQ_LO_W, and the rounding increment is formed, in two
+  // parts with the upper one for both carries
+  localparam int unsigned SLICE_SUM_W = CHUNK_PROD_W - INVQ_LO_W;
+  localparam int unsigned SLICE_CUT = SLICE_SUM_W / 2;
+  localparam int unsigned ROUND_CUT = GAIN_SHIFTED_W / 2;
+  (* keep *) logic [2:0][SLICE_CUT:0] g2_low;
+  (* keep *) logic [2:0][SLICE_SUM_W-SLICE_CUT-1:0] g2_high_0;
+  (* keep *) logic [2:0][SLICE_SUM_W-SLICE_CUT-1:0] g2_high_1;
+  (* keep *) logic [ROUND_CUT:0] g7_low;
+  (* keep *) logic [GAIN_SHIFTED_W-ROUND_CUT-1:0] g7_high_0;
+  (* keep *) logic [GAIN_SHIFTED_W-ROUND_CUT-1:0] g7_high_1;
+
+  for (genvar c = 0; c < 3; c++) begin : g_slice_sum
+    logic [SLICE_SUM_W-1:0] upper;
+    logic [SLICE_SUM_W-1:0] lower;
+
+    assign upper = SLICE_SUM_W'(g1_slice_q[c][1]);
+    assign lower = SLICE_SUM_W'(g1_slice_q[c][0] >>> INVQ_LO_W);
+    assign g2_low[c] = {1'b0, upper[SLICE_CUT-1:0]} + {1'b0, lower[SLICE_CUT-1:0]};
+    assign g2_high_0[c] = upper[SLICE_SUM_W-1:SLICE_CUT] + lower[SLICE_SUM_W-1:SLICE_CUT];
+    assign g2_high_1[c] = upper[SLICE_SUM_W-1:SLICE_CUT] + lower[SLICE_SUM_W-1:SLICE_CUT] + 1'b1;
+  end
+
+  assign g7_low = {1'b0, g6_shifted_q[ROUND_CUT-1:0]} + (ROUND_CUT + 1)'(1);
+  assign g7_high_0 = g6_shifted_q[GAIN_SHIFTED_W-1:ROUND_CUT];
+  assign g7_high_1 = g6_shifted_q[GAIN_SHIFTED_W-1:ROUND_CUT] + 1'b1;
+
   // e1 = sat(rnd(T invQ, b + 17), 24): T is copied off the accumulator, once for each piece of invQ, then
   // twelve products of a 13-bit chunk of T and a 5-bit piece of invQ are joined into six slices and
   // summed over three stages, then rnd(x, s) is taken as (asr(x, s - 1) + 1) >> 1 so that the rounding add
@@ -801,7 +863,11 @@ module dh_est_phase
     end
     if (gain_pipe_q[2]) begin
       for (int c = 0; c < 3; c++) begin
-        g2_chunk_q[c] <= (CHUNK_PROD_W'(g1_slice_q[c][1]) <<< INVQ_LO_W) + CHUNK_PROD_W'(g1_slice_q[c][0]);
+        g2_chunk_q[c] <= {
+          g2_low[c][SLICE_CUT] ? g2_high_1[c] : g2_high_0[c],
+          g2_low[c][SLICE_CUT-1:0],
+          g1_slice_q[c][0][INVQ_LO_W-1:0]
+        };
       end
     end
     g3_upper_q <= {
@@ -819,7 +885,8 @@ module dh_est_phase
       g6_shifted_q <= GAIN_SHIFTED_W'(g5_prod_q >>> GAIN_PRE_SHIFT) >>> (sym_q_bits_q - 1'b1);
     end
     if (gain_pipe_q[7]) begin
-      g7_rounded_q <= (g6_shifted_q + GAIN_SHIFTED_W'(1)) >>> 1;
+      g7_rounded_q <=
+          $signed({g7_low[ROUND_CUT] ? g7_high_1 : g7_high_0, g7_low[ROUND_CUT-1:0]}) >>> 1;
     end
   end
 
@@ -851,7 +918,7 @@ module dh_est_phase
   assign no_pilot = (n_pilots == '0) || sum_zero_q;
 
   assign phase_new = phase_pred_q + common_error_q;
-  assign slope_new = slope_en_q ? slope_pred_q + slope_error_used_q : '0;
+  assign slope_new = slope_en_q ? slope_sum : '0;
   assign phase_rate_new = old_phase_rate_q + common_step_q;
   assign slope_rate_new = slope_en_q ? old_slope_rate_q + slope_step_q : '0;
 
@@ -932,7 +999,7 @@ module dh_est_phase
       start && seen_symbol_q[data_desc_i.ctx] |-> data_desc_i.symbol > last_symbol_q[data_desc_i.ctx])
 
   // The schedule never offers the CORDIC two operations at once
-  `DH_ASSERT(OneCordicOperation, $onehot0({r3_valid_q, derotated, sum_issue}))
+  `DH_ASSERT(OneCordicOperation, $onehot0({r3_valid_q, pilot_valid_q, sum_issue}))
   `DH_ASSERT(
       DerotatedFits,
       derotated |-> (cordic_out_x == CORDIC_OUT_W'(pilot_re)) && (cordic_out_y == CORDIC_OUT_W'(pilot_im)))

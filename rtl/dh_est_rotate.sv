@@ -407,10 +407,11 @@ module dh_est_rotate
     if (k_valid_q) begin
       a_beat_q <= k_beat_q;
       a_neg_phase_q <= k_neg_phase_q;
-      for (int b = 0; b < 3; b++) begin
-        a_prod_q[b] <= $signed({1'b0, k_slope_q[b*SLOPE_PIECE_W+:SLOPE_PIECE_W]}) *
-            $signed(k_dk_q[b]);
-      end
+    end
+    // The products load in every cycle from registers that hold, so no enable sits behind them
+    for (int b = 0; b < 3; b++) begin
+      a_prod_q[b] <= $signed({1'b0, k_slope_q[b*SLOPE_PIECE_W+:SLOPE_PIECE_W]}) *
+          $signed(k_dk_q[b]);
     end
     if (a_valid_q) begin
       a2_beat_q <= a_beat_q;
