@@ -211,6 +211,13 @@ Layers are processed from ``N_ANT``-1 (the root) down to 0. Each layer takes a l
 entries and produces one. The root's input list has one valid entry at position 0 with metric 0 and no
 symbols. A survivor's rank is its position in its list. Symbols are kept in grid units.
 
+**Relative metrics.** A layer first subtracts the metric of position 0 of its input list, m0, from the
+metric of every entry, and the parent metric used below is metric - m0. Input lists are in key order with
+position 0 valid, so m0 is the smallest metric of the list and every parent metric of a valid entry is
+at least 0. Only differences of metrics within a layer are ever compared, so the subtraction leaves every
+selection unchanged, and it keeps every metric within the bound given under Metric range, whatever the
+number of layers. At the root the parent metric is 0.
+
 **Per-survivor estimate.** For survivor p with symbols s_j of the layers above (j > i):
 
   acc = (ztg << 4) - sum over j > i of rhog[j-i-1] s_j, and e = sat(rnd(acc, 4), 24), LSB 2^-8.
@@ -222,11 +229,8 @@ the two layers' grid factors. At the root, e = ``ztg``.
 es = e clamped to [-(M+1) 256, (M+1) 256], and k0 = clamp((es + 256 M) >> 9, 0, M-1) with an arithmetic
 shift. An estimate exactly on a decision boundary goes to the higher level. The clamp lies one level spacing
 beyond the outer levels, so it keeps the order of every level's distance on each axis, and the PED uses es
-too. Without it an estimate far outside the constellation (a saturated y over a channel of ordinary gain)
-saturates every child's metric, and the sorter would then order the children by index alone. The clamp
-bounds each axis's distance but not the weight, and the nearest child of a far estimate still costs up to
-2 r_ii^2 / a^2 per layer. Over ``N_ANT`` layers the path reaches ``MET_MAX`` once r_ii^2 / a^2 is 8 / ``N_ANT``
-or more, that is r_ii of 2.0 for QPSK and 4.5 for 16-QAM in the 4x4 build, and the order is then lost.
+too. Without it the distance of an estimate far outside the constellation (a saturated y over a channel of
+ordinary gain) would be bounded only by the 24-bit format of e, and so would the metrics.
 
 **Overlapped windows.** On each axis the two 2-level windows containing k0 start at a_lo = min(max(k0-1, 0),
 M-2) and a_hi = min(k0, M-2), so they shift inward at the constellation edge (for QPSK both are {0, 1}).
@@ -258,14 +262,14 @@ symbol is (v(b_lo,I + io), v(b_lo,Q + qo)).
 
 **Partial Euclidean distance.** For a valid child c:
 
-  dI = es.re - 256 c.re, dQ = es.im - 256 c.im (LSB 2^-8, at most 2M 256 in magnitude),
+  dI = es.re - 256 c.re, dQ = es.im - 256 c.im (LSB 2^-8),
   pI = rnd(weight rnd(dI^2, 10), 8), pQ = rnd(weight rnd(dQ^2, 10), 8) (LSB 2^-14),
   ped = pI + pQ, metric = min(MET_MAX, parent metric + ped).
 
-``MET_MAX`` is 2^20 - 1. Metrics are in the units of |y|^2 with LSB 2^-14. The weight is applied to each
-axis's square on its own, so a survivor needs one product per level of the box on each axis (at most 4 + 4)
-instead of one per child. Because the metric saturates at ``MET_MAX``, an implementation may saturate pI and
-pQ at 2^20 or more before the sum without changing the result.
+``MET_MAX`` is 2^28 - 1 (``MET_W`` = 28). Metrics are in the units of |y|^2 with LSB 2^-14. The weight is
+applied to each axis's square on its own, so a survivor needs one product per level of the box on each axis
+(at most 4 + 4) instead of one per child. Because the metric saturates at ``MET_MAX``, an implementation may
+saturate pI and pQ at 2^28 or more before the sum without changing the result.
 
 **Selection.** Every valid child of every valid survivor is a candidate with the key (metric, index),
 index = 16 rank + slot. Keys are unique. Let K = min(k register, ``K_MAX``) and C the number of
@@ -275,6 +279,52 @@ symbol, followed by invalid entries. The fields of invalid entries are not speci
 
 Every list therefore holds min(K, C) distinct valid paths in key order, followed only by invalid entries.
 The root has at least 4 candidates, so every list holds at least one path.
+
+**Metric range.** The box lies within two levels of k0 and es lies within 512 of k0's grid value, so |dI|
+and |dQ| are at most 1536 (rnd(dI^2, 10) at most 2304), and at most 1024 for QPSK (rnd(dI^2, 10) at most
+1024). The weight is r_ii^2 / a^2 in its format, and r_ii^2 is at most the column energy plus the noise
+variance, which the port formats hold to 128 ``N_ANT`` + 4. The largest increment P of one layer (both
+axes, LSB 2^-14) is therefore:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - Largest weight (2x2, 4x4, 8x8)
+     - P in 2x2
+     - P in 4x4
+     - P in 8x8
+   * - QPSK
+     - 8,519,678, 2^24 - 1, 2^24 - 1 (saturated)
+     - 68,157,424
+     - 134,217,720
+     - 134,217,720
+   * - 16-QAM
+     - 1,703,942, 3,381,670, 6,737,126
+     - 30,670,956
+     - 60,870,060
+     - 121,268,268
+   * - 64-QAM
+     - 405,697, 805,153, 1,604,065
+     - 7,302,546
+     - 14,492,754
+     - 28,873,170
+   * - 256-QAM
+     - 100,230, 198,918, 396,294
+     - 1,804,140
+     - 3,580,524
+     - 7,133,292
+
+So P is at most P_MAX = 2^27 - 8 = 134,217,720 in every build, set by the QPSK weight's own limit. The
+best parent has parent metric 0 and at least 4 children, so entries 0 to 3 of every output list are at most
+P_MAX, and so are the next layer's parent metrics of ranks 0 to 3. Entry m of a list (m < K <= 16) is at
+most the largest child of ranks 0 to 3, because those parents have at least m + 1 children, so every
+entry a list keeps is at most 2 P_MAX = 268,435,440, below ``MET_MAX``. A candidate can still saturate
+(it reaches up to 3 P_MAX = 402,653,160 unbounded), but only one whose true metric lies above every entry
+the list keeps, so for every input the port formats allow the lists are exactly those of unbounded
+metrics. A later per-layer increment of either sign keeps this property if
+a constant of the layer is added to make it nonnegative, because the constant cancels at the next layer's
+subtraction, and the bound then follows from the increment's range in the same way.
 
 The sorter feeds child slot s of each survivor to subgroup g(s), with g = 0, 8, 1, 9, 2, 10, 3, 11, 4, 12,
 5, 13, 6, 14, 7, 15 for s = 0 .. 15, the interleaved mapping of the reference (Section IV, Algorithm 5).
@@ -294,6 +344,10 @@ The final list (the output of layer 0) gives the LLRs. For an error vector every
    If some valid path has the other bit value, with the smallest cm among those being c, then
    mag = clamp(rnd((c - cm_best) inv_nvar, 21), 1, 31). Otherwise mag is the CLIP register value.
 4. The LLR is +mag when x = 0 and -mag when x = 1, in units of 0.5.
+
+Because every layer subtracts one value from all its parent metrics, the metrics of the final list are the
+paths' full metrics less one constant of the vector. The constant cancels in c - cm_best and in the choice
+of the best path, so the LLRs equal those computed from full metrics.
 
 The magnitude is at least 1, so the sign of every LLR always gives the best path's bit. The hard decision
 of a stream is the best path's symbol, and it equals the bits read from the LLR signs.
