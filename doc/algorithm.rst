@@ -280,8 +280,8 @@ symbol, followed by invalid entries. The fields of invalid entries are not speci
 Every list therefore holds min(K, C) distinct valid paths in key order, followed only by invalid entries.
 The root has at least 4 candidates, so every list holds at least one path.
 
-**Metric range.** The box lies within two levels of k0 and es lies within 512 of k0's grid value, so |dI|
-and |dQ| are at most 1536 (rnd(dI^2, 10) at most 2304), and at most 1024 for QPSK (rnd(dI^2, 10) at most
+**Metric range.** The box lies within two levels of k0 and es lies within 512 of k0's grid value, so dI
+and dQ are at most 1536 in magnitude (rnd(dI^2, 10) at most 2304), and at most 1024 for QPSK (rnd(dI^2, 10) at most
 1024). The weight is r_ii^2 / a^2 in its format, and r_ii^2 is at most the column energy plus the noise
 variance, which the port formats hold to 128 ``N_ANT`` + 4. The largest increment P of one layer (both
 axes, LSB 2^-14) is therefore:
