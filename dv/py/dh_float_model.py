@@ -15,6 +15,17 @@ FLOOR2 = 2.0**-10
 EXP_MAX = 15
 DEFAULT_CONFIG = {"k": 12, "t1": 3277, "t2": 4915, "tb": 1872, "clip": 31}
 
+# Search changes for the accuracy ablation (accuracy.py ablation), off by default:
+#   keep_edges  no edge-ratio removal (every overlapped cluster is kept)
+#   no_sizing   no dynamic sizing, the box of the kept clusters at every gain
+#   grow_all    the box grown as for a weak layer at every gain, never narrowed
+#   no_shrink   the box grown below t1 as usual, never narrowed
+#   root_*      one of the sizing changes at the root layer only, the others sized as usual
+#   unbiased    per-layer increment r_ii^2 |e - s|^2 - sigma^2 |s|^2, so every path metric is the ML
+#               metric up to a constant and the soft output takes it without the sigma^2 ||s||^2 correction
+SIZING_ABLATIONS = ("no_sizing", "grow_all", "no_shrink")
+ABLATIONS = ("keep_edges", "unbiased") + SIZING_ABLATIONS + tuple("root_" + name for name in SIZING_ABLATIONS)
+
 
 def bit_length(x):
     """Bits of the integer part of x, 0 for x below 1."""
@@ -83,7 +94,7 @@ def axis_box(es, m):
     return starts, mins, maxs
 
 
-def survivor_boxes(e, m, gain, config, n_cand):
+def survivor_boxes(e, m, gain, config, n_cand, ablation=()):
     """Box of every survivor after edge-ratio removal and dynamic sizing: (lo, hi) per axis."""
     tb = config["tb"] / 65536.0
     t1 = config["t1"] / 4096.0
@@ -95,6 +106,8 @@ def survivor_boxes(e, m, gain, config, n_cand):
 
     # Edge-ratio removal
     keep = [[min_i[wi] * min_q[wq] >= tb * max_i[wi] * max_q[wq] for wq in range(2)] for wi in range(2)]
+    if "keep_edges" in ablation:
+        keep = [[np.ones(e.shape, dtype=bool)] * 2] * 2
     none_kept = ~(keep[0][0] | keep[0][1] | keep[1][0] | keep[1][1])
     upper_i = min_i[1] * max_i[0] > min_i[0] * max_i[1]
     upper_q = min_q[1] * max_q[0] > min_q[0] * max_q[1]
@@ -121,6 +134,10 @@ def survivor_boxes(e, m, gain, config, n_cand):
     near_q = es_q >= lo_q + hi_q - (m - 1)
     grow = gain < t1
     shrink = (~grow) & (gain > t2)
+    if "no_sizing" in ablation or "grow_all" in ablation:
+        grow = np.full(np.broadcast(gain, e).shape, "grow_all" in ablation)
+    if "no_sizing" in ablation or "grow_all" in ablation or "no_shrink" in ablation:
+        shrink = np.zeros(np.broadcast(gain, e).shape, dtype=bool)
 
     width_i = hi_i - lo_i + 1
     width_q = hi_q - lo_q + 1
@@ -144,12 +161,13 @@ def survivor_boxes(e, m, gain, config, n_cand):
     return lo_i, hi_i, lo_q, hi_q
 
 
-def detect(h, y, nvar, modulation, config=None, k_max=12, n_cand=16):
+def detect(h, y, nvar, modulation, config=None, k_max=12, n_cand=16, ablation=()):
     """Detect a batch. h [vector, row, column], y [vector, row], nvar [vector], modulation [stream].
 
-    Returns a dict with the hard decision levels (level_i, level_q [vector, stream]), the LLRs in natural
-    units by lane (llr [vector, stream, 8], NaN on unused lanes, +inf/-inf where no counter-hypothesis
-    survives) and the port LLRs (llr_port, 6-bit magnitude in units of 0.5 with the clip value).
+    ablation names search changes of ABLATIONS. Returns a dict with the hard decision levels (level_i,
+    level_q [vector, stream]), the LLRs in natural units by lane (llr [vector, stream, 8], NaN on unused
+    lanes, +inf/-inf where no counter-hypothesis survives) and the port LLRs (llr_port, 6-bit magnitude in
+    units of 0.5 with the clip value).
     """
     config = dict(DEFAULT_CONFIG, **(config or {}))
     h = np.asarray(h, dtype=complex)
@@ -178,7 +196,10 @@ def detect(h, y, nvar, modulation, config=None, k_max=12, n_cand=16):
         a = layer_a[:, layer][:, None]
         cancel = np.einsum("vj,vkj->vk", r[:, layer, layer + 1:], symbols[:, :, layer + 1:] / layer_a[:, None, layer + 1:])
         e = a * (z[:, layer][:, None] - cancel) / diagonal[:, layer][:, None]
-        lo_i, hi_i, lo_q, hi_q = survivor_boxes(e, m, gain[:, layer][:, None], config, n_cand)
+        sizing = ablation
+        if layer == n_ant - 1:
+            sizing = tuple(ablation) + tuple(name[5:] for name in ablation if name.startswith("root_"))
+        lo_i, hi_i, lo_q, hi_q = survivor_boxes(e, m, gain[:, layer][:, None], config, n_cand, sizing)
         es = np.clip(e.real, -(m + 1), m + 1) + 1j * np.clip(e.imag, -(m + 1), m + 1)
 
         # Children in slot order
@@ -188,6 +209,8 @@ def detect(h, y, nvar, modulation, config=None, k_max=12, n_cand=16):
                  + 1j * (2 * (lo_q[..., None] + slot_q) - (m[..., None] - 1)))
         weight = (diagonal[:, layer] ** 2)[:, None, None] / (a[..., None] ** 2)
         ped = weight * np.abs(es[..., None] - child) ** 2
+        if "unbiased" in ablation:
+            ped = ped - (nvar[:, None, None] / a[..., None] ** 2) * np.abs(child) ** 2
         child_metric = np.where(valid, metric[..., None] + ped, np.inf).reshape(vectors, -1)
 
         # K smallest (metric, index); a stable sort keeps the lower index first on equal metrics
@@ -197,13 +220,15 @@ def detect(h, y, nvar, modulation, config=None, k_max=12, n_cand=16):
         symbols = np.take_along_axis(symbols, parent[..., None], axis=1)
         symbols[:, :, layer] = np.take_along_axis(child.reshape(vectors, -1), order, axis=1)
 
-    return soft_output(metric, symbols, nvar, perm, modulation, layer_a, config["clip"])
+    return soft_output(metric, symbols, nvar, perm, modulation, layer_a, config["clip"], "unbiased" in ablation)
 
 
-def soft_output(metric, symbols, nvar, perm, modulation, layer_a, clip):
+def soft_output(metric, symbols, nvar, perm, modulation, layer_a, clip, bias_removed=False):
     vectors, k, n_ant = symbols.shape
     natural = symbols / layer_a[:, None, :]
     corrected = metric - nvar[:, None] * np.sum(np.abs(natural) ** 2, axis=2)
+    if bias_removed:
+        corrected = metric
     corrected = np.where(np.isfinite(metric), corrected, np.inf)
     best = np.argmin(corrected, axis=1)
     best_cm = corrected[np.arange(vectors), best]
@@ -240,7 +265,7 @@ def soft_output(metric, symbols, nvar, perm, modulation, layer_a, clip):
     return {"level_i": level_i, "level_q": level_q, "llr": llr, "llr_port": llr_port}
 
 
-def detect_set(channel_set, config=None, k_max=12, n_cand=16, chunk=4096):
+def detect_set(channel_set, config=None, k_max=12, n_cand=16, chunk=4096, ablation=()):
     """Run a ChannelSet through the model in chunks."""
     results = []
     h = channel_set.h_float()
@@ -248,5 +273,6 @@ def detect_set(channel_set, config=None, k_max=12, n_cand=16, chunk=4096):
     nvar = np.full(channel_set.vectors, channel_set.nvar_float())
     for start in range(0, channel_set.vectors, chunk):
         part = slice(start, start + chunk)
-        results.append(detect(h[part], y[part], nvar[part], channel_set.modulation, config, k_max, n_cand))
+        results.append(detect(h[part], y[part], nvar[part], channel_set.modulation, config, k_max, n_cand,
+                              ablation))
     return {key: np.concatenate([result[key] for result in results]) for key in results[0]}
