@@ -49,3 +49,22 @@ accuracy-ser-cmodel: $(ACCURACY_CMODEL)
 accuracy-ml-cmodel: $(ACCURACY_CMODEL)
 	$(ACCURACY_RUN) ml --backend cmodel --binary $(abspath $(ACCURACY_CMODEL)) \
 	  --work $(abspath $(ACCURACY_DIR))/ml_cmodel --jobs $(ACCURACY_JOBS) $(ACCURACY_ARGS)
+
+# R^H R against H^H H on nearly equal column pairs with zero noise, the full count of the cmodel bench's
+# preproc_probe tests (which run the first 2,000 pairs of the same seed)
+PROBE_DIR = $(BUILD)/probe
+PROBE_PAIRS ?= 66667
+PROBE_SEED ?= near_equal_columns
+PROBE_BUILDS ?= 4x4 8x8
+PROBE_C = dv/cmodel/dh_probe_main.c dv/cmodel/dh_probe.c dv/cmodel/dh_model.c
+
+.PHONY: preproc-probe
+
+preproc-probe:
+	@mkdir -p $(PROBE_DIR); failed=""; \
+	for build in $(PROBE_BUILDS); do \
+	  defines=$$(grep '^+define' rtl/build_$$build.f | sed 's/^+define+/-D/'); \
+	  cc -O2 -std=gnu11 -Idv/cmodel $$defines -o $(PROBE_DIR)/probe_$$build $(PROBE_C) -lm || exit 1; \
+	  $(PROBE_DIR)/probe_$$build $(PROBE_SEED) $(PROBE_PAIRS) || failed="$$failed $$build"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "ERROR: preprocessing probe failed on$$failed"; exit 1; fi

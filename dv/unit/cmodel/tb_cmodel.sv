@@ -11,6 +11,17 @@ module tb_cmodel;
   int failures;
   int seed;
 
+  // Preprocessing probe of dv/cmodel/dh_probe.c
+  import "DPI-C" function void dh_dpi_probe(
+    input string seed,
+    input int pairs,
+    input int verbose,
+    output int tones,
+    output int above,
+    output int floored,
+    output real worst
+  );
+
   // Check helpers
   function automatic void check(input string name, input longint got, input longint expected);
     checks++;
@@ -402,20 +413,43 @@ module tb_cmodel;
     end
   endtask
 
+  // R^H R of the model against H^H H over nearly equal column pairs with zero noise, every tone within
+  // 2^-10 of its largest element
+  task automatic test_probe(input int pairs);
+    string probe_seed;
+    int tones;
+    int above;
+    int floored;
+    real worst;
+    if (!$value$plusargs("probe_seed=%s", probe_seed)) begin
+      probe_seed = "near_equal_columns";
+    end
+    dh_dpi_probe(probe_seed, pairs, int'($test$plusargs("verbose")), tones, above, floored, worst);
+    $display("probe %0dx%0d seed %s: %0d tones, %0d with a floored row, %0d above 2^-10, worst %e",
+             N_ANT, N_ANT, probe_seed, tones, floored, above, worst);
+    check("probe tones", tones, pairs);
+    check("probe tones above 2^-10", above, 0);
+  endtask
+
   initial begin
+    int pairs;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
     void'($urandom(seed));
-    test_widths();
-    test_preproc();
-    test_rotate();
-    test_child_gen();
-    test_layer();
-    test_soft_out();
-    test_detect();
-    test_transactions();
-    test_round_trip();
+    if ($value$plusargs("probe=%d", pairs)) begin
+      test_probe(pairs);
+    end else begin
+      test_widths();
+      test_preproc();
+      test_rotate();
+      test_child_gen();
+      test_layer();
+      test_soft_out();
+      test_detect();
+      test_transactions();
+      test_round_trip();
+    end
     if (failures == 0 && checks > 0) begin
       $display("TEST PASSED (%0d checks)", checks);
     end else begin
