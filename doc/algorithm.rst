@@ -117,15 +117,18 @@ the reference, because all columns share the divisor m.
 root's gain is therefore at least 1.0 (4096) for any nonzero H.
 
 **Gram matrix.** With a_i the column perm[i] of H, g_ij = sum over r of conj(a_i[r]) a_j[r] for i <= j, LSB
-2^-24, and nvar 2^10 is added to every g_ii. This is the Gram matrix of the MMSE-augmented channel
-[H P; sigma I].
+2^-24. The noise term ld = max(nvar 2^10, DIAG_LOAD), with DIAG_LOAD = 2^16 (2^-8), is added to every g_ii.
+This is the Gram matrix of the MMSE-augmented channel [H P; sigma I], with the scaled sigma^2 held at 2^-8
+or above (see the accuracy notes below).
 
 **Cholesky and Q.** For i = 0 .. N_ANT-1 in order:
 
 1. d_i = g_ii - sum over k < i of (r_ki.re^2 + r_ki.im^2), where r_ki are the stored ``r_off`` values.
 2. The floor applies when d_i < FLOOR2 = 2^14 (2^-10, so R_FLOOR = 2^-5). Then dd_i = FLOOR2, otherwise
    dd_i = d_i.
-3. ``r_diag[i]`` = usat(isqrt(dd_i), 18), LSB 2^-12.
+3. ``r_diag[i]`` is the square root of dd_i rounded up, LSB 2^-12: isqrt(dd_i), plus one when
+   isqrt(dd_i)^2 < dd_i. It fits ``RD_W`` bits (17 when ``N_ANT`` <= 4, 18 otherwise) without saturation,
+   because dd_i <= 2 N_ANT 2^30 + 2^26.
 4. ``inv_r[i]`` = usat(floor(2^28 / r_diag[i]), 22), LSB 2^-16.
 5. For every j > i: num_ij = g_ij - sum over k < i of conj(r_ki) r_kj, and ``r_off(i,j)`` =
    sat(rnd(num_ij inv_r[i], 28), 20), LSB 2^-12. When the floor applied, r_off(i,j) is zero instead.
@@ -138,17 +141,35 @@ The record stores ``qh[i][r]`` = conj(q_i[r]), with the negated imaginary part s
 **Noise.** ``inv_nvar`` = 2^23 - 1 when nvar = 0, otherwise usat(floor(2^22 / nvar), 23), LSB 2^-8.
 
 The record holds ``perm``, ``qh``, ``r_diag``, ``inv_r``, ``r_off``, ``gain``, ``nvar``, ``inv_nvar`` and
-``bexp``. ``r_diag``, ``inv_r`` and ``r_off`` belong to the scaled channel, so the tone's R is 2^-bexp times
-the stored one, and its R^H R reproduces H^H H + sigma^2 I to within the rounding of the stored R, relative
-to its largest element.
+``bexp``, 1,023 bits in the 4x4 build (323 in 2x2, 3,683 in 8x8). ``r_diag``, ``inv_r`` and ``r_off`` belong
+to the scaled channel, so the tone's R is 2^-bexp times the stored one, and its R^H R reproduces
+H^H H + sigma^2 I relative to its largest element, to within the rounding of the stored R and the load.
+
+**Accuracy notes.** A nearly dependent column is the hard case. When column i differs from an earlier
+column k by a few LSBs (before the block exponent), its true d_i is small, while the rounding of each stored
+r_off to its LSB moves the computed d_i by up to about r_kk LSBs of 2^-24, which is 2^-14 to 2^-17 of the
+largest element. Without the two rules below, the computed d_i can come out far below its true value, the
+row then divides by too small an r_ii, and a later column subtracts more than its own energy and lands on
+the floor with an error of many times the largest element. The rules are:
+
+- The load keeps every exact pivot at 2^16 or more, above the rounding noise of the earlier rows. It only
+  acts when nvar 2^10 < 2^16. The scaled nvar is then below 2^6, so the block exponent was set by H, the
+  largest component is at least 2^14 and the largest element at least 2^28, and the load adds at most
+  2^-12 of it to the diagonal. A tone whose noise decides the exponent has nvar 2^10 >= 2^24 and is not
+  loaded.
+- The square root is rounded up, so r_kk^2 >= d_k and the quotient num_kj / r_kk never takes more of a later
+  pivot than the exact factor would. The truncated ``inv_r`` works the same way: it only shrinks the r_off
+  of its row, and keeps 11 to 13 significant bits when the exponent brings r_diag near the top of its
+  range, which costs at most 2^-11 of the largest element in the off-diagonal terms of R^H R.
+
 A zero column, two equal columns or zero noise therefore give a finite R and finite reciprocals. The stored
 diagonal is real and at least R_FLOOR = 2^-5, so the floor of the tone's own R is 2^-(5 + bexp), relative to
-the tone's largest element like the rest of the arithmetic. A floored row keeps no r_off, because its num_ij
-are the rounding residue of a column that the earlier columns already span, and 1/R_FLOOR would amplify
-them. The one tone whose R^H R cannot meet a bound relative to its largest element is H = 0 with nvar = 0,
-where that element is zero and R is the floor alone. Note that ``inv_r`` keeps only 11 to 13 significant bits
-when the exponent brings r_diag near the top of its range, so a nearly rank-deficient tone with zero noise
-can lose its small pivot to that rounding.
+the tone's largest element like the rest of the arithmetic. With the load, the floor is a guard for the
+rounding alone and applies only when that rounding takes more than 2^16 - 2^14 from a pivot. A floored row
+keeps no r_off, because its num_ij are the rounding residue of a column that the earlier columns already
+span, and 1/R_FLOOR would amplify them. The one tone whose R^H R cannot meet a bound relative to its
+largest element is H = 0 with nvar = 0, where that element is zero and R is the load alone (``r_diag`` =
+256, 2^-4).
 
 We use the Cholesky factor of the augmented Gram matrix and form Q1 by forward substitution, rather than
 Gram-Schmidt on the 2N x N augmented matrix, because R^H R then reproduces H^H H + sigma^2 I up to the
