@@ -303,9 +303,9 @@ The root has at least 4 candidates, so every list holds at least one path.
 
 **Metric range.** The box lies within two levels of k0 and es lies within 512 of k0's grid value, so dI
 and dQ are at most 1536 in magnitude (rnd(dI^2, 10) at most 2304), and at most 1024 for QPSK (rnd(dI^2, 10) at most
-1024). The weight is r_ii^2 / a^2 in its format, and r_ii^2 is at most the column energy plus the noise
-variance, which the port formats hold to 128 ``N_ANT`` + 4. The largest increment P of one layer (both
-axes, LSB 2^-14) is therefore:
+1024). The weight is r_ii^2 / a^2 in its format, and r_ii^2 is at most the column energy plus the noise term,
+with the root rounded up. For full-scale columns and the largest nvar that is 260.008, 516.008 and 1028.004
+in the 2x2, 4x4 and 8x8 builds. The largest increment P of one layer (both axes, LSB 2^-14) is therefore:
 
 .. list-table::
    :header-rows: 1
@@ -316,25 +316,25 @@ axes, LSB 2^-14) is therefore:
      - P in 4x4
      - P in 8x8
    * - QPSK
-     - 8,519,678, 2^24 - 1, 2^24 - 1 (saturated)
-     - 68,157,424
+     - 8,519,934, 2^24 - 1, 2^24 - 1 (saturated)
+     - 68,159,472
      - 134,217,720
      - 134,217,720
    * - 16-QAM
-     - 1,703,942, 3,381,670, 6,737,126
-     - 30,670,956
-     - 60,870,060
-     - 121,268,268
+     - 1,703,993, 3,381,726, 6,737,152
+     - 30,671,874
+     - 60,871,068
+     - 121,268,736
    * - 64-QAM
-     - 405,697, 805,153, 1,604,065
-     - 7,302,546
-     - 14,492,754
-     - 28,873,170
+     - 405,710, 805,167, 1,604,072
+     - 7,302,780
+     - 14,493,006
+     - 28,873,296
    * - 256-QAM
-     - 100,230, 198,918, 396,294
-     - 1,804,140
-     - 3,580,524
-     - 7,133,292
+     - 100,233, 198,921, 396,296
+     - 1,804,194
+     - 3,580,578
+     - 7,133,328
 
 So P is at most P_MAX = 2^27 - 8 = 134,217,720 in every build, set by the QPSK weight's own limit. The
 best parent has parent metric 0 and at least 4 children, so entries 0 to 3 of every output list are at most
