@@ -9,7 +9,7 @@
 #define ANT_W (DH_N_ANT > 4 ? 3 : (DH_N_ANT > 2 ? 2 : 1))
 #define IQ_W 16
 #define Q_W 16
-#define RD_W 18
+#define RD_W (DH_N_ANT > 4 ? 18 : 17)
 #define RO_W 20
 #define INVR_W 22
 #define GAIN_W 16
@@ -18,7 +18,7 @@
 #define E_W 24
 #define RHOG_W 24
 #define WT_W 24
-#define MET_W 20
+#define MET_W DH_MET_W
 #define SYM_W 5
 #define CORR_W 20
 #define THR_W 16

@@ -197,7 +197,7 @@ void dh_preproc(const dh_cplx_t h_in[DH_N_ANT][DH_N_ANT], int64_t nvar_in, dh_re
     rec->gain[i] = largest == 0 ? 0 : dh_usat(dh_div(energy[rec->perm[i]] << 12, largest), 16);
   }
 
-  /* Gram matrix of the augmented channel */
+  /* Gram matrix of the augmented channel, with the noise term held at DIAG_LOAD or above */
   for (i = 0; i < DH_N_ANT; i++) {
     for (j = i; j < DH_N_ANT; j++) {
       for (r = 0; r < DH_N_ANT; r++) {
@@ -206,7 +206,7 @@ void dh_preproc(const dh_cplx_t h_in[DH_N_ANT][DH_N_ANT], int64_t nvar_in, dh_re
         gram[i][j].im += p.im;
       }
     }
-    gram[i][i].re += nvar << 10;
+    gram[i][i].re += max64(nvar << 10, DH_DIAG_LOAD);
   }
 
   /* Cholesky and forward substitution for Q */
@@ -217,7 +217,14 @@ void dh_preproc(const dh_cplx_t h_in[DH_N_ANT][DH_N_ANT], int64_t nvar_in, dh_re
       d -= roff[k][i].re * roff[k][i].re + roff[k][i].im * roff[k][i].im;
     }
     floored = d < DH_FLOOR2;
-    rec->r_diag[i] = dh_usat(dh_isqrt(floored ? DH_FLOOR2 : d), 18);
+    /* the root rounded up */
+    if (floored) {
+      d = DH_FLOOR2;
+    }
+    rec->r_diag[i] = dh_isqrt(d);
+    if (rec->r_diag[i] * rec->r_diag[i] < d) {
+      rec->r_diag[i]++;
+    }
     rec->inv_r[i] = dh_usat(dh_div((int64_t)1 << 28, rec->r_diag[i]), 22);
 
     for (j = i + 1; j < DH_N_ANT; j++) {
@@ -489,15 +496,37 @@ void dh_root_list(dh_list_t *list) {
   list->entry[0].valid = 1;
 }
 
+/* Observer of every layer's children and output list, for the model's own tests */
+static dh_layer_hook_t layer_hook;
+static void *layer_hook_context;
+
+void dh_set_layer_hook(dh_layer_hook_t hook, void *context) {
+  layer_hook = hook;
+  layer_hook_context = context;
+}
+
+/* Input list with every metric less that of position 0 */
+void dh_relative_list(const dh_list_t *in, dh_list_t *out) {
+  int64_t base = in->entry[0].metric;
+  int p;
+  *out = *in;
+  for (p = 0; p < DH_K_MAX; p++) {
+    out->entry[p].metric -= base;
+  }
+}
+
 /* One tree layer: children of every survivor, then the K smallest keys */
-void dh_layer(const dh_layer_param_t *param, int layer, const dh_list_t *in, dh_list_t *out) {
+void dh_layer(const dh_layer_param_t *param, int layer, const dh_list_t *in_absolute, dh_list_t *out) {
   static int64_t key_metric[DH_K_MAX * DH_N_CHILD];
   static int key_index[DH_K_MAX * DH_N_CHILD];
   static dh_children_t children[DH_K_MAX];
+  static dh_list_t relative;
+  const dh_list_t *in = &relative;
   int count = 0;
   int limit = param->k < DH_K_MAX ? param->k : DH_K_MAX;
   int p, s, n;
 
+  dh_relative_list(in_absolute, &relative);
   for (p = 0; p < DH_K_MAX; p++) {
     dh_child_gen(param, layer, p, &in->entry[p], &children[p]);
     for (s = 0; s < DH_N_CHILD; s++) {
@@ -525,6 +554,9 @@ void dh_layer(const dh_layer_param_t *param, int layer, const dh_list_t *in, dh_
     out->entry[n].valid = 1;
     out->entry[n].metric = key_metric[n];
     out->entry[n].sym[layer] = children[parent].sym[slot];
+  }
+  if (layer_hook) {
+    layer_hook(layer_hook_context, param, layer, in, children, out);
   }
 }
 

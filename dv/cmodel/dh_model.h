@@ -25,8 +25,12 @@ extern "C" {
 #define DH_N_CHILD 16
 #define DH_LANES 8
 #define DH_N_LANES (DH_N_ANT * DH_LANES)
-#define DH_MET_MAX ((1 << 20) - 1)
+#ifndef DH_MET_W
+#define DH_MET_W 28
+#endif
+#define DH_MET_MAX ((1 << DH_MET_W) - 1)
 #define DH_FLOOR2 (1 << 14)
+#define DH_DIAG_LOAD (1 << 16)
 #define DH_INVN_MAX ((1 << 23) - 1)
 #define DH_EXP_MAX 15
 
@@ -160,6 +164,11 @@ void dh_box(const dh_layer_param_t *param, dh_cplx_t e, dh_box_t *box);
 int64_t dh_ped(int64_t weight, dh_cplx_t es, dh_cplx_t sym);
 void dh_child_gen(const dh_layer_param_t *param, int layer, int rank, const dh_surv_t *surv,
                   dh_children_t *children);
+void dh_relative_list(const dh_list_t *in, dh_list_t *out);
+/* Called at the end of every dh_layer with its relative input list, children and output list */
+typedef void (*dh_layer_hook_t)(void *context, const dh_layer_param_t *param, int layer, const dh_list_t *in,
+                                const dh_children_t children[DH_K_MAX], const dh_list_t *out);
+void dh_set_layer_hook(dh_layer_hook_t hook, void *context);
 void dh_layer(const dh_layer_param_t *param, int layer, const dh_list_t *in, dh_list_t *out);
 void dh_root_list(dh_list_t *list);
 void dh_soft_out(const dh_so_param_t *so, const dh_list_t *list, dh_llr_t *out);

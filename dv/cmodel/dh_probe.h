@@ -16,7 +16,7 @@ extern "C" {
 typedef struct {
   int tones;
   int above;        /* tones whose deviation exceeds DH_PROBE_LIMIT */
-  int floored;      /* tones with at least one floored row */
+  int floored;      /* tones with a zero row of Q (a floored row or a zero column) */
   double worst;     /* largest deviation over the largest element */
   int worst_tone;
 } dh_probe_result_t;

@@ -16,7 +16,7 @@ int main(int argc, char **argv) {
     return 1;
   }
   dh_probe_run(seed, pairs, verbose, &result);
-  printf("probe %dx%d seed %s: %d tones, %d with a floored row, %d above 2^-10, worst %.4g (2^%.2f) at "
+  printf("probe %dx%d seed %s: %d tones, %d with a zero row of Q, %d above 2^-10, worst %.4g (2^%.2f) at "
          "tone %d\n",
          DH_N_ANT, DH_N_ANT, seed, result.tones, result.floored, result.above, result.worst,
          result.worst > 0.0 ? log2(result.worst) : -99.0, result.worst_tone);

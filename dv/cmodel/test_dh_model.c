@@ -305,29 +305,29 @@ static void test_selection(void) {
   static const int slots[9] = {0, 1, 2, 4, 5, 6, 8, 9, 10};
   int limit, n;
 
-  /* weight 0: every child has its parent's metric, so the index decides */
+  /* weight 0: every child has its parent's metric less that of position 0, so the index decides */
   p.weight = 0;
   p.k = DH_K_MAX;
   memset(&in, 0, sizeof(in));
   in.entry[0].valid = 1;
-  in.entry[0].metric = 5;
-  in.entry[0].sym[1] = cplx(3, 3);
+  in.entry[0].metric = 3;
+  in.entry[0].sym[1] = cplx(-3, -3);
   in.entry[1].valid = 1;
-  in.entry[1].metric = 3;
-  in.entry[1].sym[1] = cplx(-3, -3);
+  in.entry[1].metric = 5;
+  in.entry[1].sym[1] = cplx(3, 3);
   dh_layer(&p, 0, &in, &out);
   limit = DH_K_MAX < 18 ? DH_K_MAX : 18;
   for (n = 0; n < DH_K_MAX; n++) {
     char label[64];
-    int from_second = n < 9;
+    int from_first = n < 9;
     int slot = slots[n % 9];
     snprintf(label, sizeof(label), "select %d valid", n);
     check(label, out.entry[n].valid, n < limit);
     if (n < limit) {
       snprintf(label, sizeof(label), "select %d metric", n);
-      check(label, out.entry[n].metric, from_second ? 3 : 5);
+      check(label, out.entry[n].metric, from_first ? 0 : 2);
       snprintf(label, sizeof(label), "select %d parent sym", n);
-      check(label, out.entry[n].sym[1].re, from_second ? -3 : 3);
+      check(label, out.entry[n].sym[1].re, from_first ? -3 : 3);
       snprintf(label, sizeof(label), "select %d sym", n);
       check_cplx(label, out.entry[n].sym[0], 2 * (1 + (slot & 3)) - 3, 2 * (1 + (slot >> 2)) - 3);
     } else {
@@ -339,10 +339,11 @@ static void test_selection(void) {
   /* K register below K_MAX, and an invalid parent in between */
   p.k = 2;
   in.entry[0].valid = 0;
+  in.entry[1].sym[1] = cplx(-3, -3);
   in.entry[2] = in.entry[1];
-  in.entry[2].metric = 3;
   dh_layer(&p, 0, &in, &out);
   check("K=2 entry 0 valid", out.entry[0].valid, 1);
+  check("K=2 entry 0 relative metric", out.entry[0].metric, 2);
   check("K=2 entry 1 valid", out.entry[1].valid, 1);
   check("K=2 entry 2 valid", out.entry[2].valid, 0);
   check_cplx("K=2 entry 1 sym", out.entry[1].sym[0], 1, -1);
@@ -503,7 +504,8 @@ static void test_preproc(void) {
   dh_rec_t rec;
   int i, r, top = DH_N_ANT - 1;
 
-  /* identity, zero noise: 4096 has 13 bits, so bexp = 2 and R is stored at 4.0 */
+  /* identity, zero noise: 4096 has 13 bits, so bexp = 2 and R is stored at 4.0. The load makes the
+     radicand 2^28 + 2^16, whose root 16385.99 rounds up to 16386, and inv_r = floor(2^28 / 16386) */
   memset(h, 0, sizeof(h));
   for (i = 0; i < DH_N_ANT; i++) {
     h[i][i] = cplx(4096, 0);
@@ -512,18 +514,18 @@ static void test_preproc(void) {
   check("identity bexp", rec.bexp, 2);
   for (i = 0; i < DH_N_ANT; i++) {
     check("identity perm", rec.perm[i], i);
-    check("identity r_diag", rec.r_diag[i], 16384);
-    check("identity inv_r", rec.inv_r[i], 16384);
+    check("identity r_diag", rec.r_diag[i], 16386);
+    check("identity inv_r", rec.inv_r[i], 16382);
     check("identity gain", rec.gain[i], 4096);
     for (r = 0; r < DH_N_ANT; r++) {
-      check_cplx("identity qh", rec.qh[i][r], r == i ? 16384 : 0, 0);
+      check_cplx("identity qh", rec.qh[i][r], r == i ? 16382 : 0, 0);
     }
   }
   check("zero noise inv_nvar", rec.inv_nvar, (1 << 23) - 1);
   check("zero noise nvar", rec.nvar, 0);
 
-  /* zero column on stream 1, and stream 0 at 0.5: the zero column takes layer 0, and with two streams
-     the largest component is 2048, so bexp is 3 instead of 2 */
+  /* zero column on stream 1, and stream 0 at 0.5: the zero column takes layer 0 with the load alone
+     (r_diag 256), and with two streams the largest component is 2048, so bexp is 3 instead of 2 */
   h[1][1] = cplx(0, 0);
   h[0][0] = cplx(0, 2048);
   dh_preproc((const dh_cplx_t(*)[DH_N_ANT])h, 0, &rec);
@@ -531,26 +533,26 @@ static void test_preproc(void) {
   check("zero column perm 1", rec.perm[1], 0);
   check("zero column gain", rec.gain[0], 0);
   check("half column gain", rec.gain[1], DH_N_ANT == 2 ? 4096 : 1024);
-  check("zero column r_diag", rec.r_diag[0], 128);
-  check("zero column inv_r", rec.inv_r[0], 2097152);
+  check("zero column r_diag", rec.r_diag[0], 256);
+  check("zero column inv_r", rec.inv_r[0], 1048576);
   check_cplx("zero column q", rec.qh[0][1], 0, 0);
   check("zero column bexp", rec.bexp, DH_N_ANT == 2 ? 3 : 2);
-  check("half column r_diag", rec.r_diag[1], DH_N_ANT == 2 ? 16384 : 8192);
-  check("half column inv_r", rec.inv_r[1], DH_N_ANT == 2 ? 16384 : 32768);
-  check_cplx("half column qh", rec.qh[1][0], 0, -16384);
+  check("half column r_diag", rec.r_diag[1], DH_N_ANT == 2 ? 16386 : 8196);
+  check("half column inv_r", rec.inv_r[1], DH_N_ANT == 2 ? 16382 : 32752);
+  check_cplx("half column qh", rec.qh[1][0], 0, DH_N_ANT == 2 ? -16382 : -16376);
 
-  /* all-zero channel: every diagonal floored and every gain zero */
+  /* all-zero channel: every diagonal is the root of the load and every gain zero */
   memset(h, 0, sizeof(h));
   dh_preproc((const dh_cplx_t(*)[DH_N_ANT])h, 0, &rec);
   for (i = 0; i < DH_N_ANT; i++) {
-    check("zero H r_diag", rec.r_diag[i], 128);
+    check("zero H r_diag", rec.r_diag[i], 256);
     check("zero H gain", rec.gain[i], 0);
     check("zero H perm", rec.perm[i], i);
   }
   check("zero H bexp", rec.bexp, DH_EXP_MAX);
 
-  /* two equal columns: the second is floored and its Q column zeroed. With two streams bexp is 3, and
-     the residue 2^29 - 23170^2 = 22012 of the rounded r_off stays above the floor */
+  /* two equal columns: the second keeps the load and the residue of the rounding (2^16 + 2^30 - 16381 r
+     in 2x2 with bexp 3), values from a separate integer computation */
   memset(h, 0, sizeof(h));
   for (i = 0; i < DH_N_ANT; i++) {
     h[i][i] = cplx(4096, 0);
@@ -562,17 +564,15 @@ static void test_preproc(void) {
   dh_preproc((const dh_cplx_t(*)[DH_N_ANT])h, 0, &rec);
   check("equal columns perm 0", rec.perm[0], 0);
   check("equal columns perm 1", rec.perm[1], 1);
-  check("equal columns r_diag 0", rec.r_diag[0], DH_N_ANT == 2 ? 23170 : 11585);
-  check("equal columns r_diag 1", rec.r_diag[1], DH_N_ANT == 2 ? 148 : 128);
-  if (DH_N_ANT > 2) {
-    check_cplx("equal columns q1", rec.qh[1][0], 0, 0);
-    check_cplx("equal columns q1 row 1", rec.qh[1][1], 0, 0);
-  }
+  check("equal columns r_diag 0", rec.r_diag[0], DH_N_ANT == 2 ? 23172 : 11589);
+  check("equal columns r_diag 1", rec.r_diag[1], DH_N_ANT == 2 ? 425 : 405);
+  check_cplx("equal columns q1", rec.qh[1][0], DH_N_ANT == 2 ? 135 : 242, 0);
+  check_cplx("equal columns q1 row 1", rec.qh[1][1], DH_N_ANT == 2 ? 135 : 242, 0);
 
   /* rank one without noise, every column (2048, 8) on rows 0 and 1. bexp is 3, so the Gram entries are
-     all g = 16384^2 + 64^2, row 0 gives r_diag = isqrt(g) = 16384, inv_r = 16384 and r_off = rnd(g / 16384)
-     = 16384, and every later row keeps the residue g - 16384^2 = 4096 below the floor. That residue would
-     give r_off(1,j) = 32 if the floored row kept its r_off */
+     all g = 16384^2 + 64^2, and the diagonal ones carry the load as well. Row 0 gives r_diag = 16387 (the
+     root of g + 2^16 rounded up), inv_r = 16381 and r_off = rnd(g 16381, 28) = 16381, and row 1 keeps the
+     load and the rounding residue, 167,927, so it is not floored (r_diag 410) */
   memset(h, 0, sizeof(h));
   for (i = 0; i < DH_N_ANT; i++) {
     h[i][0] = cplx(2048, 0);
@@ -581,17 +581,19 @@ static void test_preproc(void) {
   {
     int64_t scaled0 = 2048 << 3, scaled1 = 8 << 3;
     int64_t g = scaled0 * scaled0 + scaled1 * scaled1;
-    int64_t root = 0, inv, roff0, residue;
+    int64_t root = 0, inv, roff0, residue, root1 = 0;
     int j;
-    while ((root + 1) * (root + 1) <= g) {
+    while (root * root < g + DH_DIAG_LOAD) {
       root++;
     }
     inv = ((int64_t)1 << 28) / root;
     roff0 = (g * inv + ((int64_t)1 << 27)) >> 28;
-    residue = g - roff0 * roff0;
-    check("rank one root", root, 16384);
-    check("rank one residue floored", residue > 0 && residue < DH_FLOOR2, 1);
-    check("rank one residue r_off", (residue * ((int64_t)1 << 21) + ((int64_t)1 << 27)) >> 28, 32);
+    residue = g + DH_DIAG_LOAD - roff0 * roff0;
+    while (root1 * root1 < residue) {
+      root1++;
+    }
+    check("rank one root", root, 16387);
+    check("rank one residue", residue, 167927);
     dh_preproc((const dh_cplx_t(*)[DH_N_ANT])h, 0, &rec);
     check("rank one bexp", rec.bexp, 3);
     check("rank one r_diag 0", rec.r_diag[0], root);
@@ -602,15 +604,12 @@ static void test_preproc(void) {
     for (j = 1; j < DH_N_ANT; j++) {
       check_cplx("rank one r_off(0,j)", rec.r_off[j * (j - 1) / 2], roff0, 0);
     }
-    for (i = 1; i < DH_N_ANT; i++) {
-      check("rank one floored r_diag", rec.r_diag[i], 128);
-      check("rank one floored inv_r", rec.inv_r[i], (int64_t)1 << 21);
-      for (r = 0; r < DH_N_ANT; r++) {
-        check_cplx("rank one floored qh", rec.qh[i][r], 0, 0);
-      }
-      for (j = i + 1; j < DH_N_ANT; j++) {
-        check_cplx("rank one floored r_off", rec.r_off[j * (j - 1) / 2 + i], 0, 0);
-      }
+    check("rank one r_diag 1", rec.r_diag[1], root1);
+    check("rank one r_diag 1 value", root1, 410);
+    check("rank one row 1 kept", rec.qh[1][0].re != 0, 1);
+    check("rank one inv_r 1", rec.inv_r[1], 654720);
+    if (DH_N_ANT > 2) {
+      check_cplx("rank one r_off(1,2)", rec.r_off[2], 250, 0);
     }
   }
 
@@ -622,23 +621,23 @@ static void test_preproc(void) {
   check("coupled perm root", rec.perm[top], 1);
   for (i = 1; i < top; i++) {
     check("coupled perm middle", rec.perm[i], i + 1);
-    check("coupled middle r_diag", rec.r_diag[i], 17183);
-    check("coupled middle inv_r", rec.inv_r[i], 15622);
+    check("coupled middle r_diag", rec.r_diag[i], 17184);
+    check("coupled middle inv_r", rec.inv_r[i], 15621);
     check("coupled middle gain", rec.gain[i], 3640);
-    check_cplx("coupled middle qh", rec.qh[i][i + 1], 15622, 0);
+    check_cplx("coupled middle qh", rec.qh[i][i + 1], 15621, 0);
   }
   check("coupled gain 0", rec.gain[0], 1422);
   check("coupled gain root", rec.gain[top], 5233);
   check("coupled bexp", rec.bexp, 2);
-  check("coupled r_diag 0", rec.r_diag[0], 11475);
-  check("coupled inv_r 0", rec.inv_r[0], 23393);
-  check("coupled r_diag root", rec.r_diag[top], 14661);
-  check("coupled inv_r root", rec.inv_r[top], 18309);
-  check_cplx("coupled r_off(0,root)", rec.r_off[top * (top - 1) / 2], -2193, -13890);
-  check_cplx("coupled qh[0][0]", rec.qh[0][0], 11697, -5848);
+  check("coupled r_diag 0", rec.r_diag[0], 11476);
+  check("coupled inv_r 0", rec.inv_r[0], 23391);
+  check("coupled r_diag root", rec.r_diag[top], 14664);
+  check("coupled inv_r root", rec.inv_r[top], 18305);
+  check_cplx("coupled r_off(0,root)", rec.r_off[top * (top - 1) / 2], -2193, -13888);
+  check_cplx("coupled qh[0][0]", rec.qh[0][0], 11696, -5848);
   check_cplx("coupled qh[0][1]", rec.qh[0][1], -5848, -2924);
-  check_cplx("coupled qh[root][0]", rec.qh[top][0], 787, -2802);
-  check_cplx("coupled qh[root][1]", rec.qh[top][1], 10087, -8629);
+  check_cplx("coupled qh[root][0]", rec.qh[top][0], 787, -2799);
+  check_cplx("coupled qh[root][1]", rec.qh[top][1], 10085, -8628);
   check("coupled inv_nvar", rec.inv_nvar, 2560);
   check("coupled nvar", rec.nvar, 1638);
   for (i = 1; i < top; i++) {
@@ -700,19 +699,19 @@ static void test_rotate(void) {
   cfg.modulation[0] = DH_MOD_16QAM;
   cfg.k = 7;
   cfg.clip = 11;
-  /* bexp = 2, so the diagonal is 17183 and q 15622: z = rnd(15622 4096, 14) = (3906, -3905) */
+  /* bexp = 2, so the diagonal is 17184 (the root of 2^28 + 26208 2^10 rounded up) and q 15621 */
   dh_rotate(&rec, y, &cfg, DH_ERR_NONE, param, &so);
   check("rotate k", param[0].k, 7);
   check("rotate t1", param[0].t1, 3277);
   check("rotate modulation 0", param[0].modulation, DH_MOD_16QAM);
   check("rotate modulation 1", param[1].modulation, DH_MOD_QPSK);
   check("rotate gain", param[1].gain, 4096);
-  /* zt = rnd(3906 15622, 14) = 3724, ztg = rnd(3724 12953, 16) = 736 and rnd(3724 5793, 16) = 329 */
+  /* ztg = rnd(zt 12953, 16) = 736 and rnd(zt 5793, 16) = 329 */
   check_cplx("rotate ztg 16-QAM", param[0].ztg, 736, -736);
   check_cplx("rotate ztg QPSK", param[1].ztg, 329, -329);
-  /* weight = rnd(17183^2 ia2, 32) */
-  check("rotate weight 16-QAM", param[0].weight, 7208);
-  check("rotate weight QPSK", param[1].weight, 36042);
+  /* weight = rnd(17184^2 ia2, 32) */
+  check("rotate weight 16-QAM", param[0].weight, 7209);
+  check("rotate weight QPSK", param[1].weight, 36046);
   check("rotate corr 16-QAM", so.corr[0], 2621);
   check("rotate corr QPSK", so.corr[1], 13104);
   check("rotate so inv_nvar", so.inv_nvar, 2560);
@@ -733,9 +732,9 @@ static void test_rotate(void) {
   cfg.modulation[1] = DH_MOD_64QAM;
   dh_rotate(&rec, y, &cfg, DH_ERR_NONE, param, &so);
   check_cplx("coupled ztg 0", param[0].ztg, 327, -403);
-  check_cplx("coupled ztg root", param[top].ztg, -850, 734);
+  check_cplx("coupled ztg root", param[top].ztg, -849, 734);
   check("coupled weight 0", param[0].weight, 3215);
-  check("coupled weight root", param[top].weight, 1249);
+  check("coupled weight root", param[top].weight, 1250);
   check("coupled corr 0", so.corr[0], 2621);
   check("coupled corr root", so.corr[top], 624);
   check_cplx("coupled rhog(0,root)", param[0].rhog[top - 1], -382, -2419);
@@ -750,12 +749,12 @@ static void test_rotate(void) {
   }
   dh_preproc((const dh_cplx_t(*)[DH_N_ANT])h, 0, &rec);
   check("weak bexp", rec.bexp, 4);
-  check("weak r_diag", rec.r_diag[0], 16384);
+  check("weak r_diag", rec.r_diag[0], 16386);
   dh_rotate(&rec, y, &cfg, DH_ERR_NONE, param, &so);
   /* z = 1024, zt = rnd(1024 16384, 12) = 4096, ztg = rnd(4096 5793, 16) = 362 */
   check_cplx("weak ztg", param[0].ztg, 362, -362);
-  /* weight = rnd(2^28 2^19, 36) = 2048, that is 0.25^2 / 2 */
-  check("weak weight", param[top].weight, 2048);
+  /* weight = rnd(16386^2 2^19, 36) = 2049, that is 0.25^2 / 2 and the load */
+  check("weak weight", param[top].weight, 2049);
 
   /* smallest input (bexp 14, shift 2): zt = rnd(z inv_r, 2) */
   memset(h, 0, sizeof(h));
@@ -766,8 +765,8 @@ static void test_rotate(void) {
   y[0] = cplx(3, 0);
   dh_preproc((const dh_cplx_t(*)[DH_N_ANT])h, 0, &rec);
   check("smallest bexp", rec.bexp, 14);
-  check("smallest r_diag", rec.r_diag[0], 16384);
-  check_cplx("smallest qh", rec.qh[0][0], 0, -16384);
+  check("smallest r_diag", rec.r_diag[0], 16386);
+  check_cplx("smallest qh", rec.qh[0][0], 0, -16382);
   dh_rotate(&rec, y, &cfg, DH_ERR_NONE, param, &so);
   /* x = 3 / j: z = -3j, zt = rnd(-3j 16384, 2) = -12288j, ztg = rnd(-12288j 5793, 16) = -1086j */
   check_cplx("smallest ztg", param[0].ztg, 0, -1086);

@@ -1,4 +1,6 @@
 dv/cmodel/dh_model.c
 dv/cmodel/dh_dpi.c
 dv/cmodel/dh_probe.c
-dv/cmodel/dh_probe_dpi.c
+dv/cmodel/dh_worst_case.c
+dv/cmodel/dh_ml_search.c
+dv/cmodel/dh_check_dpi.c

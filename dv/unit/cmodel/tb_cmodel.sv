@@ -22,6 +22,14 @@ module tb_cmodel;
     output real worst
   );
 
+  // Worst case of the search in dv/cmodel/dh_worst_case.c
+  import "DPI-C" function void dh_dpi_worst_case(
+    input int vectors_per_case,
+    input int with_ml,
+    input int verbose,
+    output int counts[11]
+  );
+
   // Check helpers
   function automatic void check(input string name, input longint got, input longint expected);
     checks++;
@@ -94,25 +102,25 @@ module tb_cmodel;
     check("perm root", rec.perm[TOP], 1);
     check("gain 0", rec.gain[0], 1422);
     check("gain root", rec.gain[TOP], 5233);
-    check("r_diag 0", rec.r_diag[0], 11475);
-    check("r_diag root", rec.r_diag[TOP], 14661);
-    check("inv_r 0", rec.inv_r[0], 23393);
-    check("inv_r root", rec.inv_r[TOP], 18309);
+    check("r_diag 0", rec.r_diag[0], 11476);
+    check("r_diag root", rec.r_diag[TOP], 14664);
+    check("inv_r 0", rec.inv_r[0], 23391);
+    check("inv_r root", rec.inv_r[TOP], 18305);
     check("r_off re", rec.r_off[tri_index(0, TOP)].re, -2193);
-    check("r_off im", rec.r_off[tri_index(0, TOP)].im, -13890);
-    check("qh[0][0] re", rec.qh[0][0].re, 11697);
+    check("r_off im", rec.r_off[tri_index(0, TOP)].im, -13888);
+    check("qh[0][0] re", rec.qh[0][0].re, 11696);
     check("qh[0][0] im", rec.qh[0][0].im, -5848);
     check("qh[0][1] re", rec.qh[0][1].re, -5848);
     check("qh[0][1] im", rec.qh[0][1].im, -2924);
     check("qh[root][0] re", rec.qh[TOP][0].re, 787);
-    check("qh[root][1] im", rec.qh[TOP][1].im, -8629);
+    check("qh[root][1] im", rec.qh[TOP][1].im, -8628);
     check("nvar", rec.nvar, 1638);
     check("inv_nvar", rec.inv_nvar, 2560);
     check("bexp", rec.bexp, 2);
     for (int i = 1; i < TOP; i++) begin
       check("middle perm", rec.perm[i], i + 1);
-      check("middle r_diag", rec.r_diag[i], 17183);
-      check("middle qh", rec.qh[i][i+1].re, 15622);
+      check("middle r_diag", rec.r_diag[i], 17184);
+      check("middle qh", rec.qh[i][i+1].re, 15621);
     end
   endtask
 
@@ -178,12 +186,12 @@ module tb_cmodel;
     dh_dpi_rotate(rec_bits, y, cfg, 0, param, so);
     check("coupled ztg 0 re", param[0].ztg.re, 327);
     check("coupled ztg 0 im", param[0].ztg.im, -403);
-    check("coupled ztg root re", param[TOP].ztg.re, -850);
+    check("coupled ztg root re", param[TOP].ztg.re, -849);
     check("coupled ztg root im", param[TOP].ztg.im, 734);
     check("coupled rhog re", param[0].rhog[TOP-1].re, -382);
     check("coupled rhog im", param[0].rhog[TOP-1].im, -2419);
     check("coupled weight 0", param[0].weight, 3215);
-    check("coupled weight root", param[TOP].weight, 1249);
+    check("coupled weight root", param[TOP].weight, 1250);
     check("coupled corr 0", so.corr[0], 2621);
     check("coupled corr root", so.corr[TOP], 624);
     check("coupled so modulation", so.modulation[1], DH_MOD_64QAM);
@@ -425,20 +433,55 @@ module tb_cmodel;
       probe_seed = "near_equal_columns";
     end
     dh_dpi_probe(probe_seed, pairs, int'($test$plusargs("verbose")), tones, above, floored, worst);
-    $display("probe %0dx%0d seed %s: %0d tones, %0d with a floored row, %0d above 2^-10, worst %e",
-             N_ANT, N_ANT, probe_seed, tones, floored, above, worst);
+    $display(
+        "probe %0dx%0d seed %s: %0d tones, %0d with a zero row of Q, %0d above 2^-10, worst %e",
+        N_ANT, N_ANT, probe_seed, tones, floored, above, worst);
     check("probe tones", tones, pairs);
     check("probe tones above 2^-10", above, 0);
   endtask
 
+  // Full-scale y over the strongest diagonal channel and a channel with every element at its largest
+  // magnitude, every modulation: every list against the K smallest unbounded keys, the root's and the last
+  // layer's children against the per-axis distance order of the unclamped estimate, LLR signs against ML
+  task automatic test_worst_case(input int vectors_per_case);
+    int counts  [11];
+    int with_ml;
+    if (!$value$plusargs("worst_ml=%d", with_ml)) begin
+      with_ml = 1;
+    end
+    dh_dpi_worst_case(vectors_per_case, with_ml, int'($test$plusargs("verbose")), counts);
+    $display(
+        "worst case %0dx%0d: %0d vectors, %0d lists, %0d child pairs in order of %0d, %0d 2-D inversions",
+        N_ANT, N_ANT, counts[0], counts[1], counts[2] - counts[3], counts[2], counts[4]);
+    $display(
+        "worst case: %0d lists differ from the unbounded keys, %0d kept entries at MET_MAX, largest kept %0d",
+        counts[5], counts[6], counts[7]);
+    $display("worst case: %0d LLR signs against ML, %0d differ, %0d left out within the margin",
+             counts[8], counts[10], counts[9]);
+    check("worst case vectors", counts[0], 10 * vectors_per_case);
+    check("worst case child order", counts[3], 0);
+    check("worst case lists", counts[5], 0);
+    check("worst case kept at MET_MAX", counts[6], 0);
+    check("worst case LLR signs", counts[10], 0);
+    checks++;
+    if (counts[2] == 0 || (with_ml != 0 && counts[8] < 10 * vectors_per_case)) begin
+      failures++;
+      $display("FAIL worst case: too few comparisons (%0d child pairs, %0d LLR signs)", counts[2],
+               counts[8]);
+    end
+  endtask
+
   initial begin
     int pairs;
+    int vectors_per_case;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
     void'($urandom(seed));
     if ($value$plusargs("probe=%d", pairs)) begin
       test_probe(pairs);
+    end else if ($value$plusargs("worst_case=%d", vectors_per_case)) begin
+      test_worst_case(vectors_per_case);
     end else begin
       test_widths();
       test_preproc();
