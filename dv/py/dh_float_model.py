@@ -1,7 +1,7 @@
 """Double-precision model of the detector's algorithm (algorithm and fixed-point specification), batched
 over vectors.
 
-Every step of the bit-exact algorithm is kept (sorted MMSE QR with the diagonal floor, per-survivor
+Every step of the bit-exact algorithm is kept (sorted MMSE QR with the diagonal load and floor, per-survivor
 estimate, overlapped windows with edge-ratio removal and its fallback, the box, dynamic sizing, the
 N_CAND cap, K-best selection on (metric, index), the sigma^2 ||s||^2 correction and max-log LLRs), but
 every value is a double and nothing is rounded or saturated. The thresholds are the register values
@@ -12,6 +12,7 @@ import numpy as np
 from dh_channel import IQ_FRAC, NVAR_FRAC, grid_factor, levels
 
 FLOOR2 = 2.0**-10
+DIAG_LOAD = 2.0**-8
 EXP_MAX = 15
 DEFAULT_CONFIG = {"k": 12, "t1": 3277, "t2": 4915, "tb": 1872, "clip": 31}
 
@@ -51,9 +52,12 @@ def preprocess(h, nvar):
     real diagonal, q [vector, row, layer].
     """
     vectors, n_ant, _ = h.shape
-    # The block exponent cancels everywhere except at the diagonal floor, which the hardware applies to
-    # the channel scaled by 2^bexp, so the floor of the unscaled channel is 2^-10 4^-bexp.
-    floor2 = FLOOR2 * 4.0 ** -block_exponent(h, nvar)
+    # The block exponent cancels everywhere except at the diagonal floor and the load of the noise term,
+    # which the hardware applies to the channel scaled by 2^bexp, so for the unscaled channel the floor
+    # is 2^-10 4^-bexp and the noise term at least 2^-8 4^-bexp.
+    scale = 4.0 ** -block_exponent(h, nvar)
+    floor2 = FLOOR2 * scale
+    noise = np.maximum(nvar, DIAG_LOAD * scale)
     element = np.abs(h) ** 2
     energy = element.sum(axis=1)
     largest = element.max(axis=(1, 2))
@@ -62,7 +66,7 @@ def preprocess(h, nvar):
     gain = np.where(largest[:, None] > 0, sorted_energy / np.where(largest > 0, largest, 1.0)[:, None], 0.0)
 
     hp = np.take_along_axis(h, perm[:, None, :], axis=2)
-    gram = np.einsum("vri,vrj->vij", hp.conj(), hp) + nvar[:, None, None] * np.eye(n_ant)
+    gram = np.einsum("vri,vrj->vij", hp.conj(), hp) + noise[:, None, None] * np.eye(n_ant)
     r = np.zeros((vectors, n_ant, n_ant), dtype=complex)
     q = np.zeros((vectors, n_ant, n_ant), dtype=complex)
     for i in range(n_ant):
