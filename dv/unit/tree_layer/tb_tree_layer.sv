@@ -10,6 +10,9 @@ module tb_tree_layer;
   localparam int DefaultT1 = 3277;
   localparam int DefaultT2 = 4915;
   localparam int DefaultEdge = 1872;
+  // Largest increment of one layer in the algorithm specification; a list from the root holds no metric
+  // above twice this
+  localparam longint MaxIncrement = 134217720;
 
   typedef struct {
     int unsigned       cycle;
@@ -82,10 +85,11 @@ module tb_tree_layer;
   int unsigned     checks = 0;
   int unsigned     errors = 0;
   int unsigned     cycle = 0;
-  int              latency         [    N_ANT];
+  int              latency            [    N_ANT];
   int unsigned     short_lists = 0;
-  dh_layer_param_t slot_param      [OUT_DEPTH] [N_ANT];
-  pending_t        pending         [    N_ANT] [    $];
+  longint          largest_metric = 0;
+  dh_layer_param_t slot_param         [OUT_DEPTH] [N_ANT];
+  pending_t        pending            [    N_ANT] [    $];
 
   always @(posedge clk_i) cycle <= cycle + 1;
 
@@ -113,24 +117,51 @@ module tb_tree_layer;
     return IQ_W'($rtoi(value));
   endfunction
 
+  // Full-scale component of either sign
+  function automatic logic signed [IQ_W-1:0] full_scale();
+    return ($urandom_range(1) != 0) ? 16'sd32767 : -16'sd32768;
+  endfunction
+
+  // Strongest channels the format carries (every element at -8 - 8j, a full-scale diagonal, or
+  // full-scale elements of random signs) and full-scale y, so every layer's increment nears its bound
+  task automatic strong_vector(inout dh_iq_t [N_ANT-1:0][N_ANT-1:0] h, inout dh_iq_t [N_ANT-1:0] y,
+                               inout int nvar);
+    int shape = rand_int(0, 2);
+    for (int c = 0; c < N_ANT; c++) begin
+      for (int r = 0; r < N_ANT; r++) begin
+        case (shape)
+          0: h[c][r] = '{re: -16'sd32768, im: -16'sd32768};
+          1: h[c][r] = (r == c) ? '{re: -16'sd32768, im: -16'sd32768} : '0;
+          default: h[c][r] = '{re: full_scale(), im: full_scale()};
+        endcase
+      end
+    end
+    for (int r = 0; r < N_ANT; r++) begin
+      y[r].re = full_scale();
+      y[r].im = full_scale();
+    end
+    nvar = (rand_int(0, 1) == 0) ? 65535 : rand_int(0, 65535);
+  endtask
+
   // Random channel, transmitted symbols and noise; parameters of every layer from the model
   task automatic make_vector(output dh_layer_param_t [N_ANT-1:0] layer_param);
-    dh_iq_t       [N_ANT-1:0][N_ANT-1:0] h;
-    dh_iq_t       [N_ANT-1:0]            y;
-    dh_cfg_t                             cfg;
-    dh_so_param_t                        so;
-    logic         [REC_W-1:0]            rec;
-    dh_mod_e                             stream_mod                                       [N_ANT];
-    real                                 x_re                                             [N_ANT];
-    real                                 x_im                                             [N_ANT];
-    int                                  nvar;
-    int                                  err;
-    real                                 scale = (rand_int(0, 3) == 0) ? 12000.0 : 3000.0;
-    real                                 noise = real'(rand_int(0, 400));
+    dh_iq_t [N_ANT-1:0][N_ANT-1:0] h;
+    dh_iq_t [N_ANT-1:0] y;
+    dh_cfg_t cfg;
+    dh_so_param_t so;
+    logic [REC_W-1:0] rec;
+    dh_mod_e stream_mod[N_ANT];
+    real x_re[N_ANT];
+    real x_im[N_ANT];
+    int nvar;
+    int err;
+    real scale = (rand_int(0, 3) == 0) ? 12000.0 : 3000.0;
+    real noise = real'(rand_int(0, 400));
+    bit all_qpsk = (mode == "qpsk") || (mode == "strong" && rand_int(0, 1) == 0);
     cfg = '0;
     for (int s = 0; s < N_ANT; s++) begin
       stream_mod[s] = dh_mod_e'(rand_int(0, 3));
-      if (mode == "qpsk") stream_mod[s] = DH_MOD_QPSK;
+      if (all_qpsk) stream_mod[s] = DH_MOD_QPSK;
       cfg.modulation[s] = stream_mod[s];
       x_re[s] = real'(rand_level(stream_mod[s])) / grid_factor(stream_mod[s]);
       x_im[s] = real'(rand_level(stream_mod[s])) / grid_factor(stream_mod[s]);
@@ -168,25 +199,30 @@ module tb_tree_layer;
     if (rand_int(0, 31) == 0) y = '0;
     nvar = rand_int(0, 3000);
     if (rand_int(0, 15) == 0) nvar = 0;
+    if (mode == "strong") strong_vector(h, y, nvar);
     err = (rand_int(0, 19) == 0) ? rand_int(1, 3) : 0;
     dh_dpi_preproc(h, nvar, rec);
     dh_dpi_rotate(rec, y, cfg, err, layer_param, so);
   endtask
 
-  // Input list of a non-root layer with random paths
+  // Input list of a non-root layer with random paths, in key order as a layer's output list is
   function automatic dh_list_t random_list(input int layer, input dh_layer_param_t [N_ANT-1:0] lp);
-    dh_list_t    list = '0;
+    dh_list_t list = '0;
     int unsigned kind = $urandom_range(4);
-    int unsigned count = (kind == 0) ? $urandom_range(K_MAX) : K_MAX;
+    int unsigned count = (kind == 0 || kind == 1) ? $urandom_range(K_MAX, 1) : K_MAX;
+    logic [MET_W-1:0] metric[K_MAX];
     for (int r = 0; r < K_MAX; r++) begin
-      list[r].valid = (kind == 1) ? ($urandom_range(2) != 0) : (r < count);
       case (kind)
-        2: list[r].metric = MET_W'($urandom_range(2));
-        3:
-        list[r].metric = ($urandom_range(2) == 0) ? MET_MAX :
-            MET_MAX - MET_W'($urandom_range(3000));
-        default: list[r].metric = MET_W'($urandom_range(200000));
+        2: metric[r] = MET_W'($urandom_range(2));
+        3: metric[r] = ($urandom_range(2) == 0) ? MET_MAX : MET_MAX - MET_W'($urandom_range(3000));
+        4: metric[r] = MET_W'($urandom_range(2 * MaxIncrement));
+        default: metric[r] = MET_W'($urandom_range(200000));
       endcase
+    end
+    metric.sort();
+    for (int r = 0; r < K_MAX; r++) begin
+      list[r].valid  = r < count;
+      list[r].metric = metric[r];
       for (int j = layer + 1; j < N_ANT; j++) begin
         list[r].sym[j].re = rand_level(lp[j].modulation);
         list[r].sym[j].im = rand_level(lp[j].modulation);
@@ -241,6 +277,18 @@ module tb_tree_layer;
         if (item.list[m].valid && item.list[p].valid && item.list[m].sym == item.list[p].sym) begin
           parents_distinct = 1'b0;
         end
+      end
+    end
+    // Metric range of the specification, for lists that started at the root
+    for (int m = 0; m < K_MAX; m++) begin
+      if ((chained || layer == N_ANT - 1) && got[m].valid) begin
+        checks++;
+        if (longint'(got[m].metric) > 2 * MaxIncrement) begin
+          $error("layer %0d slot %0d position %0d: metric %0d above the bound %0d", layer,
+                 item.slot, m, got[m].metric, 2 * MaxIncrement);
+          errors++;
+        end
+        if (longint'(got[m].metric) > largest_metric) largest_metric = longint'(got[m].metric);
       end
     end
     for (int m = 1; m < K_MAX; m++) begin
@@ -343,6 +391,7 @@ module tb_tree_layer;
       $display("layer %0d latency %0d cycles", layer, latency[layer]);
     end
     $display("%0d lists shorter than K_MAX", short_lists);
+    $display("largest metric kept in a list from the root: %0d", largest_metric);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED (%0d checks)", checks);
     end else begin
