@@ -17,6 +17,7 @@ module tb_soft_out;
     int                    num_valid;
     bit                    is_perm;
     logic [LLR_W-2:0]      clip;
+    bit                    repeats_previous;
   } expect_t;
 
   logic                          clk;
@@ -55,21 +56,23 @@ module tb_soft_out;
   end
 
   // Test settings
-  string       test_name;
-  int unsigned num_vectors;
-  bit          tight;
-  int unsigned seed;
+  string                        test_name;
+  int unsigned                  num_vectors;
+  bit                           tight;
+  int unsigned                  seed;
 
   // Bookkeeping
-  longint      cycle;
-  int unsigned checks;
-  int unsigned errors;
-  int unsigned emitted;
-  int unsigned single_path;
-  int unsigned tie_vectors;
-  int          latency_seen;
-  bit          large_case;
-  expect_t     expected     [$];
+  longint                       cycle;
+  int unsigned                  checks;
+  int unsigned                  errors;
+  int unsigned                  emitted;
+  int unsigned                  single_path;
+  int unsigned                  tie_vectors;
+  int unsigned                  offset_pairs;
+  logic        [LLR_DATA_W-1:0] previous_data;
+  int                           latency_seen;
+  bit                           large_case;
+  expect_t                      expected      [$];
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -216,6 +219,25 @@ module tb_soft_out;
     return l;
   endfunction
 
+  // The previous list with every valid metric moved by one amount that keeps them in range
+  function automatic dh_list_t offset_list(input dh_list_t previous, input int num_valid);
+    dh_list_t l;
+    longint   low;
+    longint   high;
+    longint   offset;
+    l    = previous;
+    low  = longint'(MET_MAX);
+    high = 0;
+    for (int e = 0; e < num_valid; e++) begin
+      if (longint'(l[e].metric) < low) low = longint'(l[e].metric);
+      if (longint'(l[e].metric) > high) high = longint'(l[e].metric);
+    end
+    offset = -low + (longint'({$urandom(), $urandom()}) & 64'h7fff_ffff_ffff) %
+        (longint'(MET_MAX) - high + low + 1);
+    for (int e = 0; e < num_valid; e++) l[e].metric = MET_W'(longint'(l[e].metric) + offset);
+    return l;
+  endfunction
+
   function automatic bit is_permutation(input logic [N_ANT-1:0][ANT_W-1:0] perm);
     logic [N_ANT-1:0] seen;
     seen = '0;
@@ -230,6 +252,7 @@ module tb_soft_out;
     dh_so_param_t params[$];
     dh_list_t lists[$];
     int valid_counts[$];
+    bit repeats[$];
     logic [SLOT_W-1:0] slots[$];
     longint t_list;
     int lead;
@@ -256,9 +279,20 @@ module tb_soft_out;
           (tight ? 0 : (($urandom_range(3, 0) == 0) ? $urandom_range(5, 1) : 0));
       list_at.push_back(t_list);
       param_at.push_back(t_list - lead);
-      p = make_param(n, spread);
-      params.push_back(p);
-      lists.push_back(make_list(p, spread, has_tie, num_valid));
+      if (test_name == "offset" && n % 2 == 1) begin
+        // LLRs depend on metric differences alone, so the moved list must give the same beat
+        p = params[n-1];
+        num_valid = valid_counts[n-1];
+        has_tie = 1'b0;
+        params.push_back(p);
+        lists.push_back(offset_list(lists[n-1], num_valid));
+        repeats.push_back(1'b1);
+      end else begin
+        p = make_param(n, spread);
+        params.push_back(p);
+        lists.push_back(make_list(p, spread, has_tie, num_valid));
+        repeats.push_back(1'b0);
+      end
       valid_counts.push_back(num_valid);
       if (has_tie) tie_vectors++;
       slots.push_back(next_slot);
@@ -289,14 +323,15 @@ module tb_soft_out;
         list_slot  = slots[li];
         list       = lists[li];
         dh_dpi_soft_out(params[li], lists[li], data, keep);
-        e.slot       = slots[li];
-        e.data       = data;
-        e.keep       = keep;
-        e.err        = params[li].err;
-        e.list_cycle = cycle;
-        e.num_valid  = valid_counts[li];
-        e.clip       = params[li].clip;
-        e.is_perm    = is_permutation(params[li].perm);
+        e.slot             = slots[li];
+        e.data             = data;
+        e.keep             = keep;
+        e.err              = params[li].err;
+        e.list_cycle       = cycle;
+        e.num_valid        = valid_counts[li];
+        e.clip             = params[li].clip;
+        e.is_perm          = is_permutation(params[li].perm);
+        e.repeats_previous = repeats[li];
         expected.push_back(e);
         li++;
       end
@@ -324,6 +359,13 @@ module tb_soft_out;
               "got %h, expected %h", llr_keep, e.keep));
         check($sformatf("error code of slot %0d", e.slot), llr_err === e.err, $sformatf(
               "got %0d, expected %0d", llr_err, e.err));
+        if (e.repeats_previous) begin
+          offset_pairs++;
+          check($sformatf("LLRs of slot %0d with the previous list's metrics moved", e.slot),
+                llr_data === previous_data, $sformatf("got %h, before %h", llr_data, previous_data
+                ));
+        end
+        previous_data = llr_data;
         if (latency_seen < 0) latency_seen = latency;
         check("latency", latency == latency_seen && latency <= 12, $sformatf(
               "%0d cycles, first %0d", latency, latency_seen));
@@ -367,6 +409,7 @@ module tb_soft_out;
     emitted      = 0;
     single_path  = 0;
     tie_vectors  = 0;
+    offset_pairs = 0;
     latency_seen = -1;
     cycle        = 0;
     param_valid  = 1'b0;
@@ -393,6 +436,10 @@ module tb_soft_out;
       drain();
       check("output count", emitted == num_vectors, $sformatf(
             "%0d outputs for %0d vectors", emitted, num_vectors));
+      if (test_name == "offset") begin
+        check("offset pairs", offset_pairs == num_vectors / 2, $sformatf(
+              "%0d pairs compared", offset_pairs));
+      end
     end
 
     $display("latency %0d cycles from list to LLRs, %0d vectors with tied paths, %0d with one path",
