@@ -1,6 +1,6 @@
 // One step (layer ROW) of the Cholesky factorization and forward substitution for Q
 //
-// We receive the pivot d = S[ROW][ROW] at offset 0 and floor it, take the integer square root and
+// We receive the pivot d = S[ROW][ROW] at offset 0 and floor it, take the square root rounded up and
 // the reciprocal 2^28 / r_diag by digit recurrence, then scale the pivot row of S into r_off and
 // the pivot column of T into q, one complex item per cycle through a shared scaler. Two update
 // lanes then apply the rank-one correction to the trailing S (conj(r) r) and T (r q) and write the
@@ -70,7 +70,7 @@ module dh_chan_column_step
 );
 
   // Schedule (offsets from BASE)
-  localparam int unsigned RADICAND_W = 2 * RD_W;
+  localparam int unsigned RADICAND_W = 2 * SQRT_W;
   localparam int unsigned OFF_DIV = RADICAND_W / 4;
   localparam int unsigned OFF_INV = OFF_DIV + INVR_W / 2;
   // Operand registers ahead of the scaler (four stages) and of the update lanes (four stages)
@@ -280,8 +280,8 @@ module dh_chan_column_step
   // Pivot floor and square root
   logic                  floored;
   logic [RADICAND_W-1:0] radicand;
-  logic [      RD_W-1:0] root;
-  logic [      RD_W+1:0] root3;
+  logic [    SQRT_W-1:0] root;
+  logic [    SQRT_W+1:0] root3;
   logic                  root_floored;
 
   assign floored  = (d_i < $signed(S_W'(FLOOR2)));
@@ -307,7 +307,7 @@ module dh_chan_column_step
 
   dh_divider #(
       .DIVIDEND_W(DIVIDEND_W),
-      .DIVISOR_W (RD_W),
+      .DIVISOR_W (SQRT_W),
       .QUOTIENT_W(INVR_W),
       .AUX_W     (1)
   ) u_recip (
@@ -401,7 +401,7 @@ module dh_chan_column_step
   always_comb begin
     rdiag_wr_o   = tok(OFF_DIV);
     rdiag_slot_o = tok_slot_i[BASE+OFF_DIV];
-    rdiag_o      = root;
+    rdiag_o      = RD_W'(root);
     invr_wr_o    = tok(OFF_INV);
     invr_slot_o  = tok_slot_i[BASE+OFF_INV];
     invr_o       = recip;
@@ -691,6 +691,8 @@ module dh_chan_column_step
   // current value instead of the sampled one, which checks the root one cycle early.
   `DH_ASSERT(RadicandFits, (tok_valid_i[BASE] && !floored) |-> (d_i < $signed
                            (S_W'(1) << RADICAND_W)))
-  `DH_ASSERT(DiagonalAtFloor, tok_valid_i[BASE+OFF_DIV] |-> (root >= RD_W'(128)))
+  `DH_ASSERT(DiagonalAtFloor, tok_valid_i[BASE+OFF_DIV] |-> (root >= SQRT_W'(128)))
+  `DH_ASSERT(DiagonalFitsRecord,
+             tok_valid_i[BASE+OFF_DIV] |-> ((SQRT_W + 1)'(root) < ((SQRT_W + 1)'(1) << RD_W)))
 
 endmodule

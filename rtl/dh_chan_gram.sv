@@ -126,7 +126,10 @@ module dh_chan_gram
     return l * (l + 1) / 2 + j;
   endfunction
 
-  // Input hold
+  // Input hold. The noise term is held at DIAG_LOAD or above, which keeps every pivot of a nearly
+  // dependent column clear of the rounding of the rows above it.
+  localparam logic [NVAR_W-1:0] NOISE_LEAST = NVAR_W'(DIAG_LOAD >> 10);
+
   dh_iq_t [ N_ANT-1:0][N_ANT-1:0] h_q;
   logic   [NVAR_W-1:0]            noise_q;
   logic   [NVAR_W-1:0]            nvar_q;
@@ -135,7 +138,7 @@ module dh_chan_gram
   always_ff @(posedge clk_i) begin
     if (tok_valid_i[0]) begin
       h_q     <= scaled_h_i;
-      noise_q <= scaled_nvar_i;
+      noise_q <= (scaled_nvar_i < NOISE_LEAST) ? NOISE_LEAST : scaled_nvar_i;
       nvar_q  <= tone_nvar_i;
     end
     if (tok_valid_i[1]) begin
@@ -262,7 +265,7 @@ module dh_chan_gram
     diag_q <= mul_diag_q;
   end
 
-  // Lane sums in two chunks; the diagonal lanes add nvar 2^10
+  // Lane sums in two chunks; the diagonal lanes add the noise term
   logic signed [    G_W-1:0] term   [N_LANE] [N_PROD+1];
   logic signed [    G_W-1:0] term_q [N_LANE] [N_PROD+1];
   logic        [   LO_W-1:0] low_q  [N_LANE];

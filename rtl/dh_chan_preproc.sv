@@ -36,7 +36,7 @@ module dh_chan_preproc
   localparam int unsigned PIVOT_OFF = SUM_OFF + N_ANT / GRAM_LANES + 1;
   localparam int unsigned S_COPY = SUM_OFF + GRAM_GROUPS;
   localparam int unsigned T_COPY = (CHAN_II < 23 + N_ANT) ? CHAN_II : 23 + N_ANT;
-  localparam int unsigned INV_OFF = 2 * RD_W / 4 + INVR_W / 2;
+  localparam int unsigned INV_OFF = 2 * SQRT_W / 4 + INVR_W / 2;
   localparam int unsigned STEP_OUT = INV_OFF + 5;
   localparam int unsigned UPDATE_DELAY = 5;
   localparam int unsigned PERIOD = STEP_OUT + UPDATE_DELAY;
@@ -377,7 +377,7 @@ module dh_chan_preproc
   dh_q_t [N_ANT-1:0][N_ANT-1:0] rec_qh;
 
   for (genvar k = 0; k < N_ANT; k++) begin : g_layer
-    localparam int unsigned DIAG_FIRST = STEP0_BASE + k * PERIOD + RD_W / 2;
+    localparam int unsigned DIAG_FIRST = STEP0_BASE + k * PERIOD + SQRT_W / 2;
     localparam int unsigned ROW_FIRST = STEP0_BASE + k * PERIOD + STEP_OUT;
     localparam int unsigned DIAG_DEPTH = group_depth(DIAG_FIRST);
     localparam int unsigned ROW_DEPTH = group_depth(ROW_FIRST);

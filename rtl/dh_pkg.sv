@@ -59,7 +59,9 @@ package dh_pkg;
 
   // Fixed-point widths (formats in the algorithm specification)
   parameter int unsigned Q_W = 16;
-  parameter int unsigned RD_W = 18;
+  // The diagonal's root is formed in SQRT_W bits, and its value always fits RD_W
+  parameter int unsigned SQRT_W = 18;
+  parameter int unsigned RD_W = (N_ANT > 4) ? 18 : 17;
   parameter int unsigned RO_W = 20;
   parameter int unsigned INVR_W = 22;
   parameter int unsigned GAIN_W = 16;
@@ -80,6 +82,8 @@ package dh_pkg;
 
   // Diagonal floor: FLOOR2 = R_FLOOR^2 = 2^-10 in units of 2^-24
   parameter int unsigned FLOOR2 = 1 << 14;
+  // Least noise term of the Gram diagonal, 2^-8 in units of 2^-24
+  parameter int unsigned DIAG_LOAD = 1 << 16;
 
   // Block exponent of a tone: H and nvar enter the QR scaled by 2^bexp and 2^(2 bexp)
   parameter int unsigned BEXP_W = 4;

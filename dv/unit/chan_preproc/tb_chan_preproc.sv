@@ -9,6 +9,8 @@ module tb_chan_preproc;
   localparam real ACCURACY_LIMIT = 1.0 / 1024.0;
   localparam int unsigned SCALE_STEPS = 40;
   localparam int unsigned SCALE_TONES = 12;
+  // Root of the diagonal load, the diagonal of a pivot that rests on the load alone
+  localparam int unsigned LOAD_ROOT = 256;
 
   typedef dh_iq_t [N_ANT-1:0][N_ANT-1:0] matrix_t;
 
@@ -208,7 +210,7 @@ module tb_chan_preproc;
               "latency %0d, earlier %0d", cycle - sent, latency_seen));
         check(latency_seen <= LATENCY_LIMIT, "latency above the limit");
         // Every tone counts, floored or weak. A zero channel without noise has no largest element,
-        // so it only has to give the floored, finite R checked above.
+        // so it only has to give R on the load alone.
         ratio = rhr_ratio(rec, e.h, e.nvar, floored, largest);
         floored_tones += int'(floored);
         if (largest > 0.0) begin
@@ -226,7 +228,7 @@ module tb_chan_preproc;
         end else begin
           empty_tones++;
           for (int i = 0; i < dimension; i++) begin
-            check(rec.r_diag[i] == RD_W'(128), $sformatf(
+            check(rec.r_diag[i] == RD_W'(LOAD_ROOT), $sformatf(
                   "tone %0d: zero channel without noise, r_diag %0d", e.tone, rec.r_diag[i]));
           end
         end
@@ -297,10 +299,9 @@ module tb_chan_preproc;
     end
   endtask
 
-  // Two nearly equal columns leave the third pivot just above the floor, and its rounding leaves
-  // the last pivot small as well, so q of the last layer saturates at -2^15 in its imaginary part
-  // and Q^H must saturate the negation
-  task automatic send_saturated_conjugate();
+  // Two columns equal but for a few LSBs in one row leave the third pivot close to the load, where
+  // the rounding of the rows above it matters most
+  task automatic send_near_singular();
     int values[4][8] = '{
         '{-4411, 11981, -15223, -5801, -9442, -11215, 12634, -5375},
         '{-10539, 18035, 1986, -17613, -844, -3952, 9389, -6797},
@@ -310,7 +311,6 @@ module tb_chan_preproc;
     matrix_t h;
     logic [REC_W-1:0] model;
     dh_chan_rec_t expected;
-    logic found;
     h = '0;
     for (int c = 0; c < N_ANT && c < 4; c++) begin
       for (int r = 0; r < N_ANT && r < 4; r++) begin
@@ -320,20 +320,14 @@ module tb_chan_preproc;
     end
     dh_dpi_preproc(h, 0, model);
     expected = model;
-    found = 1'b0;
-    for (int i = 0; i < dimension; i++) begin
-      for (int r = 0; r < dimension; r++) begin
-        found |= (expected.qh[i][r].im == 16'sh7FFF);
-      end
-    end
-    check(found, "the saturated conjugate case does not saturate in the model");
+    check(expected.r_diag[2] < RD_W'(4 * LOAD_ROOT), "the near-singular case has no small pivot");
     send(h, '0, CHAN_II);
   endtask
 
   task automatic run_corner();
     matrix_t h;
     if (N_ANT == 4) begin
-      send_saturated_conjugate();
+      send_near_singular();
     end
     for (int n = 0; n < 40; n++) begin
       for (int kind = 0; kind < 9; kind++) begin
@@ -379,15 +373,15 @@ module tb_chan_preproc;
     end
   endtask
 
-  // Tones whose pivots hit the floor, back to back: a zero column, all-zero H, each with and
-  // without noise. The four-state simulator runs this case as well as Verilator.
+  // Tones whose pivots rest on the load alone, back to back: a zero column, all-zero H, each with
+  // and without noise. The four-state simulator runs this case as well as Verilator.
   task automatic run_floor();
     matrix_t h;
     logic [NVAR_W-1:0] nvar;
     logic [REC_W-1:0] model;
     dh_chan_rec_t expected;
-    int floored_layers;
-    floored_layers = 0;
+    int loaded_layers;
+    loaded_layers = 0;
     for (int n = 0; n < 8; n++) begin
       for (int c = 0; c < dimension; c++) begin
         for (int kind = 0; kind < 4; kind++) begin
@@ -401,17 +395,45 @@ module tb_chan_preproc;
           dh_dpi_preproc(h, int'(nvar), model);
           expected = model;
           for (int i = 0; i < dimension; i++) begin
-            floored_layers += int'(expected.r_diag[i] == RD_W'(128));
+            loaded_layers += int'(expected.r_diag[i] == RD_W'(LOAD_ROOT));
           end
           send(h, nvar, CHAN_II);
         end
       end
     end
-    check(floored_layers > 0, "no floored pivot in the floor case");
+    check(loaded_layers > 0, "no pivot on the load alone in the floor case");
+  endtask
+
+  // Pairs of columns equal but for 0 to 3 LSBs in every component, without noise, with the
+  // largest component log-spaced from 3 LSBs to full scale
+  task automatic run_pairs(input int tones);
+    matrix_t h;
+    int amplitude;
+    int first;
+    int second;
+    int distance;
+    for (int n = 0; n < tones; n++) begin
+      amplitude = int'(3.0 * $pow(32768.0 / 3.0, real'($urandom_range(0, 1000)) / 1000.0) + 0.5);
+      h = scaled_matrix(amplitude);
+      first = $urandom_range(0, dimension - 1);
+      second = (first + $urandom_range(1, dimension - 1)) % dimension;
+      distance = $urandom_range(0, 3);
+      for (int r = 0; r < dimension; r++) begin
+        h[second][r].re =
+            IQ_W'(clip_pair(int'(h[first][r].re) + $urandom_range(0, 2 * distance) - distance));
+        h[second][r].im =
+            IQ_W'(clip_pair(int'(h[first][r].im) + $urandom_range(0, 2 * distance) - distance));
+      end
+      send(h, '0, CHAN_II);
+    end
   endtask
 
   function automatic int clip_sample(input int value);
     return (value > 32767) ? 32767 : value;
+  endfunction
+
+  function automatic int clip_pair(input int value);
+    return (value > 32767) ? 32767 : ((value < -32768) ? -32768 : value);
   endfunction
 
   // Largest component exactly at the amplitude, the rest uniform below it
@@ -535,6 +557,7 @@ module tb_chan_preproc;
       "floor": run_floor();
       "reset": run_reset();
       "scale": run_scale();
+      "pairs": run_pairs(400);
       default: fail({"unknown test ", test_name});
     endcase
     drain();
@@ -544,11 +567,11 @@ module tb_chan_preproc;
       worst_log2 = (worst_ratio > 0.0) ? $ln(worst_ratio) / $ln(2.0) : -1000.0;
       $write("preproc: R^H R largest deviation %e (2^%0.2f) of the largest element", worst_ratio,
              worst_log2);
-      $display(" over %0d tones, %0d floored, limit %e", ratio_tones, floored_tones,
+      $display(" over %0d tones, %0d with a zero row of Q^H, limit %e", ratio_tones, floored_tones,
                ACCURACY_LIMIT);
     end
     if (empty_tones > 0) begin
-      $display("preproc: %0d zero channels without noise gave the floored R", empty_tones);
+      $display("preproc: %0d zero channels without noise gave R on the load alone", empty_tones);
     end
     if ((errors == 0) && (checks > 0)) begin
       $display("TEST PASSED (%0d checks)", checks);

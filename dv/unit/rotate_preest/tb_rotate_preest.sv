@@ -481,15 +481,18 @@ module tb_rotate_preest;
     c.rec.r_diag[3] = RD_W'(r_diag_max);
     add_limit_case(c, sat_bit(SatWeight, 1'b1));
 
-    // weight at bexp 1: QPSK saturates from r_diag 185,364 up (185,363 gives 16,777,071)
-    c = base_case("weight saturated at bexp 1");
-    set_layer_mods(c, DH_MOD_QPSK, DH_MOD_QPSK, DH_MOD_QPSK, DH_MOD_16QAM);
-    c.rec.bexp = BEXP_W'(1);
-    c.rec.r_diag[0] = RD_W'(r_diag_max);
-    c.rec.r_diag[1] = RD_W'(185364);
-    c.rec.r_diag[2] = RD_W'(185363);
-    c.rec.r_diag[3] = RD_W'(r_diag_max);
-    add_limit_case(c, sat_bit(SatWeight, 1'b1));
+    // weight at bexp 1: QPSK saturates from r_diag 185,364 up (185,363 gives 16,777,071), which only
+    // the 18-bit diagonal of the 8x8 build holds
+    if (r_diag_max >= 185364) begin
+      c = base_case("weight saturated at bexp 1");
+      set_layer_mods(c, DH_MOD_QPSK, DH_MOD_QPSK, DH_MOD_QPSK, DH_MOD_16QAM);
+      c.rec.bexp = BEXP_W'(1);
+      c.rec.r_diag[0] = RD_W'(r_diag_max);
+      c.rec.r_diag[1] = RD_W'(185364);
+      c.rec.r_diag[2] = RD_W'(185363);
+      c.rec.r_diag[3] = RD_W'(r_diag_max);
+      add_limit_case(c, sat_bit(SatWeight, 1'b1));
+    end
 
     // corr at the largest noise variance, through a reversed permutation, with every passed-through
     // field at its largest value. QPSK gives 65,535 x 8 = 524,280, the largest corr there is.
