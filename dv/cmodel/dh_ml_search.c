@@ -45,6 +45,19 @@ static double square_root(double x) {
   return y;
 }
 
+double dh_ml_margin(const dh_cplx_t h[DH_N_ANT][DH_N_ANT]) {
+  double largest = 0.0;
+  int c, r;
+  for (c = 0; c < DH_N_ANT; c++) {
+    double energy = 0.0;
+    for (r = 0; r < DH_N_ANT; r++) {
+      energy += ((double)h[c][r].re * h[c][r].re + (double)h[c][r].im * h[c][r].im) / (4096.0 * 4096.0);
+    }
+    largest = energy > largest ? energy : largest;
+  }
+  return DH_ML_MARGIN * largest;
+}
+
 static int gray(int k) { return k ^ (k >> 1); }
 
 /* Bit b of a point of a stream with m bits per axis, I bits first, most significant first */

@@ -42,20 +42,6 @@ void dh_worst_y(int n, dh_cplx_t y[DH_N_ANT]) {
   }
 }
 
-/* Smallest ML margin (|y|^2) at which an LLR sign is compared */
-double dh_worst_margin(const dh_cplx_t h[DH_N_ANT][DH_N_ANT]) {
-  double largest = 0.0;
-  int c, r;
-  for (c = 0; c < DH_N_ANT; c++) {
-    double energy = 0.0;
-    for (r = 0; r < DH_N_ANT; r++) {
-      energy += ((double)h[c][r].re * h[c][r].re + (double)h[c][r].im * h[c][r].im) / (4096.0 * 4096.0);
-    }
-    largest = energy > largest ? energy : largest;
-  }
-  return DH_WORST_MARGIN * largest;
-}
-
 static int64_t abs64(int64_t x) { return x < 0 ? -x : x; }
 
 /* Per-axis order of one parent's children: on an axis where two children share the other coordinate,
@@ -187,13 +173,14 @@ void dh_worst_case_run(int vectors_per_case, int with_ml, int verbose, dh_worst_
   st.vector = 0;
   dh_set_layer_hook(layer_hook, &st);
 
-  for (kind = 0; kind < 2; kind++) {
+  /* channels 0 and 1 with zero noise, then with the largest noise variance */
+  for (kind = 0; kind < 4; kind++) {
     dh_cplx_t h[DH_N_ANT][DH_N_ANT];
     dh_rec_t rec;
     double margin;
-    dh_worst_channel(kind, h);
-    margin = dh_worst_margin((const dh_cplx_t(*)[DH_N_ANT])h);
-    dh_preproc((const dh_cplx_t(*)[DH_N_ANT])h, 0, &rec);
+    dh_worst_channel(kind & 1, h);
+    margin = dh_ml_margin((const dh_cplx_t(*)[DH_N_ANT])h);
+    dh_preproc((const dh_cplx_t(*)[DH_N_ANT])h, kind < 2 ? 0 : 65535, &rec);
     /* QPSK to 256-QAM on every stream, then stream s at modulation s mod 4 */
     for (m = 0; m < 5; m++) {
       dh_cfg_t cfg;

@@ -8,11 +8,6 @@
 extern "C" {
 #endif
 
-/* LLR signs are compared with ML where the ML decision of the bit wins by at least this share of the
-   largest column energy. An estimate error of one LSB (2^-8 grid units) moves the metric difference of two
-   neighbouring points by about 2^-6 r_ii^2 / a^2, so closer decisions are left to the rounding. */
-#define DH_WORST_MARGIN (1.0 / 256.0)
-
 typedef struct {
   int vectors;
   int layers;           /* layers whose output list was checked */
@@ -33,9 +28,9 @@ void dh_worst_channel(int kind, dh_cplx_t h[DH_N_ANT][DH_N_ANT]);
    (c 0 for I, 1 for Q) of antenna s; every component is saturated for even n, and for odd n the Q
    component takes (7919 n + 104729 s) mod 65536 - 32768 instead */
 void dh_worst_y(int n, dh_cplx_t y[DH_N_ANT]);
-double dh_worst_margin(const dh_cplx_t h[DH_N_ANT][DH_N_ANT]);
-/* vectors_per_case y of dh_worst_y for each channel and modulation (QPSK to 256-QAM on every stream, then
-   stream s at modulation s mod 4); with_ml 0 leaves out the comparison with ML */
+/* vectors_per_case y of dh_worst_y for each channel, noise variance (0 and 65535) and modulation (QPSK to
+   256-QAM on every stream, then stream s at modulation s mod 4); with_ml 0 leaves out the comparison with
+   ML */
 void dh_worst_case_run(int vectors_per_case, int with_ml, int verbose, dh_worst_result_t *result);
 
 #ifdef __cplusplus

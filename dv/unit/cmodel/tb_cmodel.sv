@@ -441,7 +441,7 @@ module tb_cmodel;
   endtask
 
   // Full-scale y over the strongest diagonal channel and a channel with every element at its largest
-  // magnitude, every modulation: every list against the K smallest unbounded keys, the root's and the last
+  // magnitude, with zero and the largest noise variance, every modulation: every list against the K smallest unbounded keys, the root's and the last
   // layer's children against the per-axis distance order of the unclamped estimate, LLR signs against ML
   task automatic test_worst_case(input int vectors_per_case);
     int counts  [11];
@@ -458,13 +458,13 @@ module tb_cmodel;
         counts[5], counts[6], counts[7]);
     $display("worst case: %0d LLR signs against ML, %0d differ, %0d left out within the margin",
              counts[8], counts[10], counts[9]);
-    check("worst case vectors", counts[0], 10 * vectors_per_case);
+    check("worst case vectors", counts[0], 20 * vectors_per_case);
     check("worst case child order", counts[3], 0);
     check("worst case lists", counts[5], 0);
     check("worst case kept at MET_MAX", counts[6], 0);
     check("worst case LLR signs", counts[10], 0);
     checks++;
-    if (counts[2] == 0 || (with_ml != 0 && counts[8] < 10 * vectors_per_case)) begin
+    if (counts[2] == 0 || (with_ml != 0 && counts[8] < 20 * vectors_per_case)) begin
       failures++;
       $display("FAIL worst case: too few comparisons (%0d child pairs, %0d LLR signs)", counts[2],
                counts[8]);
