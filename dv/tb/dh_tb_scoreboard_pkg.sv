@@ -98,6 +98,8 @@ package dh_tb_scoreboard_pkg;
     // Hard decisions against the sent symbols, for information
     logic [LLR_KEEP_W-1:0] sent_bits[int];
     logic [LLR_KEEP_W-1:0] sent_mask[int];
+    // Used lanes of a vector whose mask leaves some of them out, to confirm the modulation in force
+    logic [LLR_KEEP_W-1:0] sent_keep[int];
     int unsigned hard_bits;
     int unsigned hard_bit_errors;
     bit show_beats;
@@ -349,7 +351,12 @@ package dh_tb_scoreboard_pkg;
       if (sent_mask.exists(int'(vector.tag))) begin
         logic [LLR_KEEP_W-1:0] mask = sent_mask[int'(vector.tag)];
         logic [LLR_KEEP_W-1:0] bits = sent_bits[int'(vector.tag)];
-        if (err == 2'd0 && mask == vector.keep) begin
+        logic [LLR_KEEP_W-1:0] used = mask;
+        if (sent_keep.exists(int'(vector.tag))) begin
+          used = sent_keep[int'(vector.tag)];
+          sent_keep.delete(int'(vector.tag));
+        end
+        if (err == 2'd0 && used == vector.keep) begin
           for (int lane = 0; lane < LLR_KEEP_W; lane++) begin
             if (mask[lane]) begin
               hard_bits++;

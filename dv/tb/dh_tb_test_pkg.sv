@@ -9,6 +9,18 @@ package dh_tb_test_pkg;
   import dh_tb_env_pkg::*;
   import dh_tb_register_test_pkg::*;
 
+  // Exact ML decisions (dv/cmodel/dh_ml_search.c): the ML bit of each used lane, and a mask of the lanes
+  // whose ML decision wins by more than the rounding of the datapath can move
+  import "DPI-C" function void dh_dpi_ml_bits(
+    input int h_re[N_ANT*N_ANT],
+    input int h_im[N_ANT*N_ANT],
+    input int y_re[N_ANT],
+    input int y_im[N_ANT],
+    input int modulation[N_ANT],
+    output bit [LLR_KEEP_W-1:0] bits,
+    output bit [LLR_KEEP_W-1:0] mask
+  );
+
   class dh_tb_tests extends dh_tb_register_tests;
 
     function new(virtual dh_tb_ctrl_if ctrl, virtual dh_tb_stream_if y_vif,
@@ -46,6 +58,7 @@ package dh_tb_test_pkg;
         "reset_random": reset_random();
         "config_at_acceptance": config_at_acceptance();
         "qam256_edges": qam256_edges();
+        "strongest_channel": strongest_channel();
         "register_decode": register_decode();
         "tone_range": tone_range();
         "commit_readers": commit_readers();
@@ -643,6 +656,141 @@ package dh_tb_test_pkg;
       sb.check(sb.err_seen[0] == vectors, $sformatf("%0d error-free beats, expected %0d", sb.err_seen[0],
                                                     vectors));
     endtask
+
+    // Full-scale y over the strongest channels the formats carry: every diagonal element at (-32768,
+    // -32768), and every element at its largest magnitude with Sylvester's Hadamard signs, each with zero
+    // and the largest noise variance. Every layer then takes the largest weight and PED the formats allow.
+    // Each beat is checked against the model, and every LLR sign whose ML decision wins by more than the
+    // rounding can move against exact ML (the model's own worst_case test checks the children's order
+    // and every list on the same channels and y). ML is left out past 4x4, where its search takes too
+    // long for 256-QAM.
+    task strongest_channel();
+      int unsigned per_case = 64;
+      int unsigned vectors = 0;
+      int unsigned compared = 0;
+      power_on();
+      configure(k_full(), uniform_modulation(0));
+      y_drv.valid_percent = 80;
+      sink.ready_percent  = 80;
+      for (int t = 0; t < 4; t++) begin
+        queue_tone(t, strongest_tone(t % 2, (t < 2) ? 0 : 65535), t == 3);
+      end
+      wait_commits(1);
+
+      for (int m = 0; m < 5; m++) begin
+        if (m < 4) begin
+          modulation = uniform_modulation(m);
+        end else begin
+          for (int s = 0; s < N_ANT; s++) modulation[s] = s % 4;
+        end
+        write(REG_MODULATION, modulation_word(modulation));
+        for (int t = 0; t < 4; t++) begin
+          int unsigned bits_before = sb.hard_bits;
+          int unsigned errors_before = sb.hard_bit_errors;
+          int unsigned expected = 0;
+          for (int n = 0; n < per_case; n++) begin
+            dh_tb_vec_t y = full_scale_y(n);
+            if (N_ANT <= 4) begin
+              logic [LLR_KEEP_W-1:0] bits;
+              logic [LLR_KEEP_W-1:0] mask;
+              ml_bits(channel[t], y, bits, mask);
+              sb.sent_bits[tag] = bits;
+              sb.sent_mask[tag] = mask;
+              sb.sent_keep[tag] = used_lanes(modulation);
+              expected += $countones(mask);
+            end
+            queue_y(t, y);
+            vectors++;
+          end
+          wait_outputs();
+          compared += sb.hard_bits - bits_before;
+          sb.check(sb.hard_bits - bits_before == expected, $sformatf(
+                   "tone %0d modulation %0d: %0d LLR signs compared with ML, expected %0d",
+                   t,
+                   m,
+                   sb.hard_bits - bits_before,
+                   expected
+                   ));
+          sb.check(sb.hard_bit_errors == errors_before, $sformatf(
+                   "tone %0d modulation %0d: %0d of %0d LLR signs differ from the ML decision",
+                   t,
+                   m,
+                   sb.hard_bit_errors - errors_before,
+                   sb.hard_bits - bits_before
+                   ));
+        end
+      end
+      drain();
+      check_counters();
+      sb.check(sb.err_seen[0] == vectors, $sformatf(
+               "%0d error-free beats, expected %0d", sb.err_seen[0], vectors));
+      if (N_ANT <= 4) begin
+        sb.check(compared >= vectors, $sformatf(
+                 "only %0d LLR signs compared with ML over %0d vectors", compared, vectors));
+      end
+      $display("strongest_channel: %0d vectors, %0d LLR signs compared with ML", vectors, compared);
+    endtask
+
+    // Channel 0: (-32768, -32768) on the diagonal. Channel 1: every component at its largest magnitude,
+    // negative where row and column share an odd number of bits.
+    function dh_tb_tone_t strongest_tone(int kind, int nvar);
+      dh_tb_tone_t tone;
+      for (int c = 0; c < N_ANT; c++) begin
+        for (int r = 0; r < N_ANT; r++) begin
+          int value = ($countones(c & r) % 2 == 1) ? 32767 : -32768;
+          if (kind == 0) value = (c == r) ? -32768 : 0;
+          tone.re[c][r] = value;
+          tone.im[c][r] = value;
+        end
+      end
+      tone.nvar = nvar;
+      return tone;
+    endfunction
+
+    // The sign pattern p = (n / 2) 40503 mod 2^(2 N_ANT) sets antenna s's I sign from bit 2s and Q sign
+    // from bit 2s + 1. Every component is saturated for even n; for odd n Q takes a value spread over
+    // the whole range instead.
+    function dh_tb_vec_t full_scale_y(int n);
+      dh_tb_vec_t y;
+      longint unsigned pattern = ((longint'(n / 2) * 40503) % (longint'(1) << (2 * N_ANT)));
+      for (int s = 0; s < N_ANT; s++) begin
+        y.re[s] = pattern[2*s] ? -32768 : 32767;
+        y.im[s] = pattern[2*s+1] ? -32768 : 32767;
+        if (n % 2 == 1) y.im[s] = int'((longint'(7919) * n + longint'(104729) * s) % 65536) - 32768;
+      end
+      return y;
+    endfunction
+
+    function logic [LLR_KEEP_W-1:0] used_lanes(dh_tb_mod_t mods);
+      logic [LLR_KEEP_W-1:0] used = '0;
+      for (int s = 0; s < N_ANT; s++) begin
+        for (int b = 0; b < 2 * (mods[s] + 1); b++) used[8*s+b] = 1'b1;
+      end
+      return used;
+    endfunction
+
+    function void ml_bits(dh_tb_tone_t tone, dh_tb_vec_t y, output logic [LLR_KEEP_W-1:0] bits,
+                          output logic [LLR_KEEP_W-1:0] mask);
+      int h_re[N_ANT*N_ANT];
+      int h_im[N_ANT*N_ANT];
+      int y_re[N_ANT];
+      int y_im[N_ANT];
+      int mods[N_ANT];
+      bit [LLR_KEEP_W-1:0] ml_bits_out;
+      bit [LLR_KEEP_W-1:0] ml_mask_out;
+      for (int c = 0; c < N_ANT; c++) begin
+        for (int r = 0; r < N_ANT; r++) begin
+          h_re[c*N_ANT+r] = tone.re[c][r];
+          h_im[c*N_ANT+r] = tone.im[c][r];
+        end
+        y_re[c] = y.re[c];
+        y_im[c] = y.im[c];
+        mods[c] = modulation[c];
+      end
+      dh_dpi_ml_bits(h_re, h_im, y_re, y_im, mods, ml_bits_out, ml_mask_out);
+      bits = ml_bits_out;
+      mask = ml_mask_out;
+    endfunction
 
     // Cluster rule settings that force each sizing and removal case, over every modulation. Growth on
     // every layer (GAIN_LOW at its top), shrinking on every layer (both thresholds zero), no removal
