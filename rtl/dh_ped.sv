@@ -77,7 +77,8 @@ module dh_ped
   localparam int unsigned RowProductW = PartW + RowCount;
   localparam int unsigned LevelProductW = 20;
   localparam int unsigned RoundShift = 8;
-  localparam int unsigned UpperKeepW = MET_W - PartW;
+  localparam int unsigned UpperKeepW =
+      (MET_W - PartW < LevelProductW) ? MET_W - PartW : LevelProductW;
   localparam int unsigned LowerKeepW = LevelProductW - RoundShift;
   localparam int unsigned TermSumW = MET_W + 2;
   localparam int unsigned SplitW = MET_W / 2;
@@ -327,7 +328,7 @@ module dh_ped
         end
         product[0] = product[0] + level_product_t'(1 << (RoundShift - 1));
         upper_d[axis][idx] = product[2][UpperKeepW-1:0];
-        upper_over_d[axis][idx] = |product[2][LevelProductW-1:UpperKeepW];
+        upper_over_d[axis][idx] = ((LevelProductW + 1)'(product[2]) >> UpperKeepW) != '0;
         middle_d[axis][idx] = product[1];
         lower_d[axis][idx] = product[0][LevelProductW-1:RoundShift];
       end

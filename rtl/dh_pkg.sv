@@ -15,7 +15,7 @@
 `define DH_OUT_DEPTH 32
 `endif
 `ifndef DH_MET_W
-`define DH_MET_W 20
+`define DH_MET_W 28
 `endif
 
 package dh_pkg;

@@ -41,8 +41,9 @@ module dh_soft_out
   localparam int unsigned SquareW = 2 * SYM_W - 1;
   localparam int unsigned EnergyW = SquareW;
   localparam int unsigned BiasW = CORR_W + EnergyW;
-  localparam int unsigned CmSumW = BiasW + ANT_W + 2;
   localparam int unsigned CmShift = 4;
+  localparam int unsigned CmSumW =
+      ((MET_W + CmShift > BiasW + ANT_W) ? MET_W + CmShift : BiasW + ANT_W) + 1;
   localparam int unsigned CmW = CmSumW - CmShift;
 
   // Magnitude rnd(d inv_nvar, 21) with inv_nvar split into halves. A distance of 2^26 or more

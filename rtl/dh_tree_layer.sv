@@ -1,7 +1,8 @@
 // One layer of the K-best tree search: children of every survivor, partial sort and survivor gather
 //
-// A vector's survivor list arrives in one cycle. We read the layer parameters written earlier for its
-// slot, then issue the survivors two a cycle to two child generators (the root's single survivor on one
+// A vector's survivor list arrives in one cycle, and we store every parent metric less that of position 0,
+// so metrics stay bounded however many layers lie above. We read the layer parameters written earlier for
+// its slot, then issue the survivors two a cycle to two child generators (the root's single survivor on one
 // lane). Their children enter the partial sorter as {metric, index} keys with index = 16 rank + slot, and
 // the winning keys are turned back into paths: the parent's symbols come from the stored input list and
 // the child's symbol from its survivor's box corner plus the slot offset.
@@ -140,10 +141,14 @@ module dh_tree_layer
     end
   end
 
+  // Parent metrics relative to the best parent at position 0
   always_ff @(posedge clk_i) begin
     if (list_valid_i) begin
       vector_slot_q <= list_slot_i;
       issue_list_q  <= list_i[Survivors-1:0];
+      for (int r = 0; r < Survivors; r++) begin
+        issue_list_q[r].metric <= list_i[r].metric - list_i[0].metric;
+      end
     end
     if (read_q) begin
       param_q <= read_param;
@@ -448,6 +453,7 @@ module dh_tree_layer
     return ok;
   endfunction
 
+  `DH_ASSERT(InputListInOrder, list_valid_i |-> list_i[0].valid && list_ok(list_i))
   `DH_ASSERT_KNOWN(ListValidKnown, list_valid_i)
   `DH_ASSERT_KNOWN(ParamValidKnown, param_valid_i)
   `DH_ASSERT(IssueDoneBeforeNextList, list_valid_i |-> !fetch_q || fetch_done)
