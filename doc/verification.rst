@@ -52,7 +52,11 @@ TREADY or PREADY is high in reset.
        K = 12 and 4, then K = 1, where every used lane is clipped
    * - ``far_estimate``
      - y far outside the constellation over a scaled identity channel, one vector per quadrant, hard
-       decisions against exhaustive ML (``far_estimate_strong`` repeats it at gain 2.0, a known failure)
+       decisions against exhaustive ML (``far_estimate_strong`` repeats it at gain 2.0)
+   * - ``strongest_channel``
+     - full-scale y over the strongest channels the formats carry, every diagonal element at its largest
+       magnitude and every element at its largest magnitude (Hadamard signs), with zero and the largest
+       noise variance, every modulation and a mix; LLR signs against exact ML (also 8x8, without ML)
    * - ``throughput_256qam``
      - ``throughput_qpsk`` with 256-QAM on every stream
    * - ``credit_limit``
@@ -175,8 +179,9 @@ Only the hardest units have their own testbench against the model: the preproces
      - floating-point model
      - the floating-point model agrees with the bit-exact model on a few hundred vectors
    * - ``cmodel``
-     - hand-worked values
-     - the DPI packing of every type
+     - hand-worked values, an exact ML search and R^H R in integers
+     - the DPI packing of every type; ``preproc_probe``, R^H R over nearly equal column pairs; ``worst_case``,
+       the search on the inputs of ``strongest_channel``
 
 Coverage
 --------
@@ -444,6 +449,58 @@ layer's).
      - ``chan_preproc``
      - ``preproc_random``
      - the divisor range assertion of the reciprocal
+
+Model checks
+------------
+
+Two checks of the C model run in the ``cmodel`` bench, because they test the arithmetic that the
+specification fixes rather than the RTL, and the RTL follows the model bit for bit.
+
+``preproc_probe`` draws channels whose components span 2 to 2^16 LSBs (so the block exponent takes every
+value), copies one column onto another with each component moved by 0 to 3 LSBs, and sets the noise to
+zero. For each tone it measures the largest magnitude of R^H R - (H P)^H (H P) - sigma^2 I, with R the
+tone's own R (2^-bexp times the stored one), over the largest magnitude of (H P)^H (H P) + sigma^2 I, in
+exact integers. Every tone must stay within 2^-10. The bench runs the first 2,000 pairs of the seed
+``near_equal_columns`` in the 4x4 and 8x8 builds, and ``make preproc-probe`` runs 66,667 pairs of the same
+seed in each, outside CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Build
+     - Tones above 2^-10
+     - Largest deviation
+   * - before the diagonal load and the rounded-up root
+     - 4x4 / 8x8
+     - 286 / 308 of 66,667
+     - 14.5 / 41.2 times the largest element
+   * - with them
+     - 4x4 / 8x8
+     - 0 / 0 of 66,667
+     - 2.75e-4 (2^-11.8) / 2.44e-4 (2^-12.0)
+
+The earlier probe behind the known issue (448 and 590 tones, worst 4.6 and 305) drew its channels in
+another way that is not in the repository. Drawing the amplitude from 2^8 to 2^16 LSBs only gives 444 and
+472 tones on the old model (worst 9.9 and 147) and none on the new one.
+
+``worst_case`` runs the model on the inputs of ``strongest_channel`` (32 all-saturated sign patterns and
+their 32 half-saturated neighbours are the first 64 of its 256 vectors per case) in the 2x2, 4x4 and 8x8
+builds. A hook of the model sees every layer's relative input list, children and output list. Every output
+list must equal the K smallest keys of the unbounded metrics (parent metric plus PED, without the
+saturation), and no kept entry may reach MET_MAX. At the root and the last layer, for every parent, two
+children that share one axis's level must keep the order of their distance from the unclamped estimate on
+the other axis. The order across axes is not required, because the clamp shortens one axis's distances
+and can reorder children that differ on both axes; the test counts such pairs, and finds none on these
+inputs. The LLR signs are compared with the ML decision of an exact search (a depth-first search over
+every symbol vector on a double-precision QR of H, pruned only by the best metric found), every bit that
+ML decides by at least 2^-8 of the largest column energy, including 256-QAM. Closer bits are within what
+one LSB of the estimate can move, and are counted but not compared. The 8x8 build leaves ML out, because
+its 256-QAM search takes too long. In 4x4 the test compares 93,014 signs and leaves out 9,386, with no
+difference, and the largest kept metric is 36,240,933, below the 2^27 - 8 of the specification's bound.
+The same check on this model with the metrics of release 1.0 (20 bits, not relative) finds 11,304 of the
+20,480 lists out of key order, 94,611 kept entries at MET_MAX, 140,089 child pairs out of order (tied at
+MET_MAX) and 5,830 LLR signs against ML.
 
 Accuracy
 --------
