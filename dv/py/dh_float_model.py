@@ -21,11 +21,17 @@ DEFAULT_CONFIG = {"k": 12, "t1": 3277, "t2": 4915, "tb": 1872, "clip": 31}
 #   no_sizing   no dynamic sizing, the box of the kept clusters at every gain
 #   grow_all    the box grown as for a weak layer at every gain, never narrowed
 #   no_shrink   the box grown below t1 as usual, never narrowed
+#   shrink_one_axis  above t2 only the axis whose estimate lies farther from its box centre is narrowed
+#   shrink_one_point  above t2 only the child farthest from the estimate is dropped, from boxes of more
+#               than 4 children
 #   root_*      one of the sizing changes at the root layer only, the others sized as usual
 #   unbiased    per-layer increment r_ii^2 |e - s|^2 - sigma^2 |s|^2, so every path metric is the ML
 #               metric up to a constant and the soft output takes it without the sigma^2 ||s||^2 correction
-SIZING_ABLATIONS = ("no_sizing", "grow_all", "no_shrink")
-ABLATIONS = ("keep_edges", "unbiased") + SIZING_ABLATIONS + tuple("root_" + name for name in SIZING_ABLATIONS)
+#   centre_unbiased  the clusters are chosen around e r_ii^2 / (r_ii^2 - sigma^2), the estimate without
+#               the MMSE shrinkage, while the PED still uses e
+SIZING_ABLATIONS = ("no_sizing", "grow_all", "no_shrink", "shrink_one_axis", "shrink_one_point")
+ABLATIONS = (("keep_edges", "unbiased", "centre_unbiased") + SIZING_ABLATIONS
+             + tuple("root_" + name for name in SIZING_ABLATIONS))
 
 
 def bit_length(x):
@@ -156,6 +162,13 @@ def survivor_boxes(e, m, gain, config, n_cand, ablation=()):
     lo_q = np.where(grow_q & ~high_q, lo_q - 1, lo_q)
 
     shrink_i = shrink & (width_i > 2)
+    if "shrink_one_axis" in ablation:
+        centre_i = (lo_i + hi_i - (m - 1)).astype(float)
+        centre_q = (lo_q + hi_q - (m - 1)).astype(float)
+        width_q = hi_q - lo_q + 1
+        i_first = np.abs(es_i - centre_i) >= np.abs(es_q - centre_q)
+        shrink_i = shrink_i & (i_first | (width_q <= 2))
+        shrink = shrink & ~shrink_i
     lo_i = np.where(shrink_i & near_i, lo_i + 1, lo_i)
     hi_i = np.where(shrink_i & ~near_i, hi_i - 1, hi_i)
     width_q = hi_q - lo_q + 1
@@ -203,7 +216,14 @@ def detect(h, y, nvar, modulation, config=None, k_max=12, n_cand=16, ablation=()
         sizing = ablation
         if layer == n_ant - 1:
             sizing = tuple(ablation) + tuple(name[5:] for name in ablation if name.startswith("root_"))
-        lo_i, hi_i, lo_q, hi_q = survivor_boxes(e, m, gain[:, layer][:, None], config, n_cand, sizing)
+        e_box = e
+        if "centre_unbiased" in ablation:
+            d2 = (diagonal[:, layer] ** 2)[:, None]
+            above = d2 > nvar[:, None]
+            e_box = e * np.where(above, d2 / np.where(above, d2 - nvar[:, None], 1.0), 1.0)
+        if "shrink_one_point" in sizing:
+            sizing = tuple(sizing) + ("no_shrink",)
+        lo_i, hi_i, lo_q, hi_q = survivor_boxes(e_box, m, gain[:, layer][:, None], config, n_cand, sizing)
         es = np.clip(e.real, -(m + 1), m + 1) + 1j * np.clip(e.imag, -(m + 1), m + 1)
 
         # Children in slot order
@@ -211,6 +231,12 @@ def detect(h, y, nvar, modulation, config=None, k_max=12, n_cand=16, ablation=()
                  & np.isfinite(metric)[..., None])
         child = ((2 * (lo_i[..., None] + slot_i) - (m[..., None] - 1))
                  + 1j * (2 * (lo_q[..., None] + slot_q) - (m[..., None] - 1)))
+        if "shrink_one_point" in sizing:
+            distance = np.where(valid, np.abs(es[..., None] - child) ** 2, -1.0)
+            farthest = np.argmax(distance, axis=2)
+            narrow = gain[:, layer] > config["t2"] / 4096.0
+            drop = narrow[:, None] & (np.sum(valid, axis=2) > 4)
+            valid = valid & ~(drop[..., None] & (slot == farthest[..., None]))
         weight = (diagonal[:, layer] ** 2)[:, None, None] / (a[..., None] ** 2)
         ped = weight * np.abs(es[..., None] - child) ** 2
         if "unbiased" in ablation:
