@@ -341,11 +341,11 @@ best parent has parent metric 0 and at least 4 children, so entries 0 to 3 of ev
 P_MAX, and so are the next layer's parent metrics of ranks 0 to 3. Entry m of a list (m < K <= 16) is at
 most the largest child of ranks 0 to 3, because those parents have at least m + 1 children, so every
 entry a list keeps is at most 2 P_MAX = 268,435,440, below ``MET_MAX``. A candidate can still saturate
-(it reaches up to 3 P_MAX = 402,653,160 unbounded), but only one whose true metric lies above every entry
-the list keeps, so for every input the port formats allow the lists are exactly those of unbounded
-metrics. A later per-layer increment of either sign keeps this property if
-a constant of the layer is added to make it nonnegative, because the constant cancels at the next layer's
-subtraction, and the bound then follows from the increment's range in the same way.
+(its unbounded metric reaches 3 P_MAX = 402,653,160), but only one whose true metric lies above every
+entry the list keeps, so for every input the port formats allow the lists are exactly those of unbounded
+metrics. A later per-layer increment of either sign keeps this property if a constant of the layer is
+added to make it nonnegative, because the constant cancels at the next layer's subtraction, and the bound
+then follows from the increment's range in the same way.
 
 The sorter feeds child slot s of each survivor to subgroup g(s), with g = 0, 8, 1, 9, 2, 10, 3, 11, 4, 12,
 5, 13, 6, 14, 7, 15 for s = 0 .. 15, the interleaved mapping of the reference (Section IV, Algorithm 5).
