@@ -22,6 +22,9 @@ module tb_cmodel;
     output real worst
   );
 
+  // The model's own tests (dv/cmodel/test_dh_model.c), 0 when every check passed
+  import "DPI-C" function int dh_dpi_self_test();
+
   // Worst case of the search in dv/cmodel/dh_worst_case.c
   import "DPI-C" function void dh_dpi_worst_case(
     input int vectors_per_case,
@@ -482,6 +485,8 @@ module tb_cmodel;
       test_probe(pairs);
     end else if ($value$plusargs("worst_case=%d", vectors_per_case)) begin
       test_worst_case(vectors_per_case);
+    end else if ($test$plusargs("self_test")) begin
+      check("model self-test", dh_dpi_self_test(), 0);
     end else begin
       test_widths();
       test_preproc();
