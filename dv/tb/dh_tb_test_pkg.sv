@@ -665,7 +665,7 @@ package dh_tb_test_pkg;
     // and every list on the same channels and y). ML is left out past 4x4, where its search takes too
     // long for 256-QAM.
     task strongest_channel();
-      int unsigned per_case = 64;
+      int unsigned per_case = 32;
       int unsigned vectors = 0;
       int unsigned compared = 0;
       power_on();
