@@ -180,8 +180,9 @@ Only the hardest units have their own testbench against the model: the preproces
      - the floating-point model agrees with the bit-exact model on a few hundred vectors
    * - ``cmodel``
      - hand-worked values, an exact ML search and R^H R in integers
-     - the DPI packing of every type; ``preproc_probe``, R^H R over nearly equal column pairs; ``worst_case``,
-       the search on the inputs of ``strongest_channel``
+     - the DPI packing of every type; ``model_self_test``, the cases of ``dv/cmodel/test_dh_model.c`` worked
+       from the specification; ``preproc_probe``, R^H R over nearly equal column pairs; ``worst_case``, the
+       search on the inputs of ``strongest_channel``
 
 Coverage
 --------
@@ -484,8 +485,8 @@ The earlier probe behind the known issue (448 and 590 tones, worst 4.6 and 305) 
 another way that is not in the repository. Drawing the amplitude from 2^8 to 2^16 LSBs only gives 444 and
 472 tones on the old model (worst 9.9 and 147) and none on the new one.
 
-``worst_case`` runs the model on the inputs of ``strongest_channel`` (32 all-saturated sign patterns and
-their 32 half-saturated neighbours are the first 64 of its 256 vectors per case) in the 2x2, 4x4 and 8x8
+``worst_case`` runs the model on the inputs of ``strongest_channel`` (whose 16 all-saturated sign patterns
+and 16 half-saturated neighbours per case are the first 32 of the 256 here) in the 2x2, 4x4 and 8x8
 builds. A hook of the model sees every layer's relative input list, children and output list. Every output
 list must equal the K smallest keys of the unbounded metrics (parent metric plus PED, without the
 saturation), and no kept entry may reach MET_MAX. At the root and the last layer, for every parent, two
