@@ -10,8 +10,10 @@ ACCURACY_CFLAGS = -O2 -std=gnu11 -fPIC -Idv/cmodel $(patsubst +define+%,-D%,$(AC
 ACCURACY_SV = $(shell grep -v '^[+-]' rtl/dh_mimo.f) $(shell grep -v '^-f' dv/accuracy/files.f) rtl/dh_assert.svh
 ACCURACY_C = $(shell cat dv/accuracy/csrc.f)
 ACCURACY_RUN = cd dv/py && $(PYTHON) accuracy.py
+ABLATION_JOBS ?= 3
+ABLATION_ARGS ?=
 
-.PHONY: accuracy-harness accuracy-ser accuracy-ml accuracy-ser-cmodel accuracy-ml-cmodel
+.PHONY: accuracy-harness accuracy-ser accuracy-ml accuracy-ser-cmodel accuracy-ml-cmodel accuracy-ablation
 
 # Harness: the default build with the C model linked in over DPI
 $(ACCURACY_SIM): $(ACCURACY_SV) $(ACCURACY_C) dv/accuracy/files.f dv/accuracy/csrc.f rtl/dh_mimo.f
@@ -68,3 +70,7 @@ preproc-probe:
 	  $(PROBE_DIR)/probe_$$build $(PROBE_SEED) $(PROBE_PAIRS) || failed="$$failed $$build"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "ERROR: preprocessing probe failed on$$failed"; exit 1; fi
+
+# 16-QAM gap to exhaustive ML of the floating-point model with search changes (dv/accuracy/results.rst)
+accuracy-ablation:
+	$(ACCURACY_RUN) ablation --work $(abspath $(ACCURACY_DIR))/ablation --jobs $(ABLATION_JOBS) $(ABLATION_ARGS)

@@ -2,6 +2,7 @@
 
   ser         SNR where the floating-point model reaches SER 1e-2, then the detector's SER there
   ml          16-QAM SER curves of exhaustive ML and the detector, gap at SER 1e-2
+  ablation    16-QAM gap to exhaustive ML of the floating-point model with search changes
   smoke-gen   small high-SNR stimulus and floating-point decisions for the CI check
   smoke-check bit-exact model decisions of that stimulus against the floating-point ones
 
@@ -15,6 +16,11 @@ errors per set after every batch (ml_BACKEND_errors.npz in the work folder). Wit
 was stopped goes on from the last saved batch, so a stopped run still leaves a gap over whole sets.
 --references takes the ML and floating-point errors from such files of earlier runs (same seed and set
 size) for the sets and SNR points they hold, as these do not depend on the detector.
+
+The ablation command runs the floating-point model alone, once per variant, on the ml command's seed.
+A variant is "baseline" or search changes joined by "+": the names of dh_float_model.ABLATIONS, kN for a
+list of N survivors, and t1=, t2= or tb= for a register value. It saves the errors per variant, set and
+point (ablation_errors.npz in the work folder) and computes only what that file lacks.
 """
 import os
 
@@ -59,6 +65,17 @@ ML_GRID_DB = [18.0, 18.5, 19.0, 19.5, 20.0, 20.5, 21.0, 21.5, 22.0]
 ML_SETS = 16
 ML_BATCH = 6
 
+# Ablation of the 16-QAM gap: the sets and grid of the C model's 0.55 dB figure
+ABLATION_SETS = 114
+ABLATION_GRID_DB = [20.0, 20.5, 21.0, 21.5, 22.0]
+ABLATION_BATCH = 12
+ABLATION_VARIANTS = ",".join([
+    "baseline", "no_sizing", "keep_edges", "k16", "unbiased", "unbiased+k16", "unbiased+keep_edges",
+    "unbiased+keep_edges+k16", "grow_all", "no_shrink", "root_no_sizing", "root_no_shrink", "root_grow_all",
+    "unbiased+root_no_shrink", "centre_unbiased", "unbiased+centre_unbiased", "shrink_one_axis",
+    "shrink_one_point", "root_shrink_one_point", "centre_unbiased+shrink_one_point",
+    "unbiased+centre_unbiased+shrink_one_point"])
+
 # CI smoke check: mixed modulations, one set at high SNR and one where the 256-QAM stream often errs
 SMOKE_MODULATION = [QAM16, QAM64, QPSK, QAM256]
 SMOKE_SNR_DB = [34.0, 24.0]
@@ -77,6 +94,36 @@ def float_errors(job):
     seed, set_index, snr_db, modulation = job
     channel_set = dh_channel.make_set(seed, set_index, snr_db, modulation, VECTORS_PER_SET)
     return symbol_errors(dh_float_model.detect_set(channel_set, CONFIG), channel_set)
+
+
+def parse_variant(variant):
+    """Configuration, list limit and search changes of a floating-point model variant."""
+    config = dict(CONFIG)
+    k_max = CONFIG["k"]
+    ablation = []
+    for change in variant.split("+"):
+        if change == "baseline":
+            continue
+        if change.startswith("k") and change[1:].isdigit():
+            config["k"] = k_max = int(change[1:])
+        elif change.split("=")[0] in ("t1", "t2", "tb") and change.split("=")[-1].isdigit():
+            config[change.split("=")[0]] = int(change.split("=")[1])
+        elif change in dh_float_model.ABLATIONS:
+            ablation.append(change)
+        else:
+            raise ValueError(f"unknown search change {change} in variant {variant}")
+    return config, k_max, tuple(ablation)
+
+
+def variant_errors(job):
+    """Symbol errors of one set at one SNR for exhaustive ML ("ml") or a floating-point model variant."""
+    seed, set_index, snr_db, modulation, variant = job
+    channel_set = dh_channel.make_set(seed, set_index, snr_db, modulation, VECTORS_PER_SET)
+    if variant == "ml":
+        return symbol_errors(dh_ml.detect_set(channel_set), channel_set)
+    config, k_max, ablation = parse_variant(variant)
+    result = dh_float_model.detect_set(channel_set, config, k_max=k_max, ablation=ablation)
+    return symbol_errors(result, channel_set)
 
 
 def ml_errors(job):
@@ -397,6 +444,98 @@ def command_ml(args):
     return 0 if passed else 1
 
 
+def command_ablation(args):
+    modulation = [QAM16] * N_ANT
+    sets = args.sets or ABLATION_SETS
+    grid = [float(value) for value in args.grid.split(",")] if args.grid else ABLATION_GRID_DB
+    variants = args.variants.split(",")
+    if "baseline" not in variants:
+        variants.insert(0, "baseline")
+    for variant in variants:
+        parse_variant(variant)
+    work = Path(args.work)
+    work.mkdir(parents=True, exist_ok=True)
+    saved = work / "ablation_errors.npz"
+
+    # errors[name] is [point, set] with -1 where not yet computed
+    errors = {}
+    if saved.exists():
+        stored = np.load(saved)
+        if int(stored["seed"]) != dh_channel.SEED_ML or int(stored["vectors_per_set"]) != VECTORS_PER_SET:
+            raise RuntimeError(f"{saved} holds another seed or set size")
+        stored_grid = [float(value) for value in stored["grid"]]
+        for name in stored.files:
+            if name.startswith("errors "):
+                errors[name[7:]] = {(stored_grid[row], index): int(stored[name][row, index])
+                                    for row in range(len(stored_grid)) for index in range(stored[name].shape[1])
+                                    if stored[name][row, index] >= 0}
+    for reference in args.references.split(",") if args.references else []:
+        stored = np.load(reference)
+        if int(stored["seed"]) != dh_channel.SEED_ML or int(stored["vectors_per_set"]) != VECTORS_PER_SET:
+            raise RuntimeError(f"{reference} holds another seed or set size")
+        for name, key in (("ml", "ml"), ("baseline", "float")):
+            table = errors.setdefault(name, {})
+            for row, snr_db in enumerate(stored["grid"]):
+                for index in range(stored[key].shape[1]):
+                    table.setdefault((float(snr_db), index), int(stored[key][row, index]))
+
+    def save():
+        every = sorted({index for table in errors.values() for _, index in table} | {sets - 1})
+        width = every[-1] + 1
+        points = sorted({snr for table in errors.values() for snr, _ in table} | set(grid))
+        arrays = {}
+        for name, table in errors.items():
+            array = np.full((len(points), width), -1, dtype=np.int64)
+            for (snr_db, index), value in table.items():
+                array[points.index(snr_db), index] = value
+            arrays[f"errors {name}"] = array
+        np.savez(saved, seed=dh_channel.SEED_ML, grid=np.array(points), vectors_per_set=VECTORS_PER_SET, **arrays)
+
+    names = ["ml"] + variants
+    print(f"16-QAM gap to exhaustive ML of floating-point model variants: {sets} channel sets of {VECTORS_PER_SET} "
+          f"vectors per point ({sets * VECTORS_PER_SET * N_ANT} symbols), grid {grid} dB, seed "
+          f"SEED_ML={dh_channel.SEED_ML}, the same channels and noise at every SNR and variant")
+    run_started = time.time()
+    with multiprocessing.Pool(args.jobs) as pool:
+        for first in range(0, sets, args.batch or ABLATION_BATCH):
+            indices = range(first, min(first + (args.batch or ABLATION_BATCH), sets))
+            jobs = [(dh_channel.SEED_ML, index, snr_db, modulation, name) for name in names for snr_db in grid
+                    for index in indices if (snr_db, index) not in errors.get(name, {})]
+            if not jobs:
+                continue
+            started = time.time()
+            for job, value in zip(jobs, pool.map(variant_errors, jobs, chunksize=1)):
+                errors.setdefault(job[4], {})[(job[2], job[1])] = value
+            save()
+            print(f"  sets {first} to {indices[-1]}: {len(jobs)} runs ({time.time() - started:.0f} s)", flush=True)
+
+    table = {name: np.array([[errors[name][(snr_db, index)] for index in range(sets)] for snr_db in grid])
+             for name in names}
+
+    def point(name, index=None):
+        chosen = table[name] if index is None else table[name][:, index]
+        return crossing(grid, [np.sum(row) / (chosen.shape[1] * VECTORS_PER_SET * N_ANT) for row in chosen])
+
+    ml_snr = point("ml")
+    print(f"MEASURE ablation ml_snr_at_ser_1e-2 16qam = {ml_snr:.3f} dB")
+    for number, snr_db in enumerate(grid):
+        print(f"MEASURE ablation ser_curve 16qam {snr_db:5.2f} dB: "
+              + "  ".join(f"{name} {ser_of(table[name][number], sets):.5f}" for name in names))
+    closed = []
+    for name in variants:
+        gap = point(name) - ml_snr
+        low, high, dropped = bootstrap(lambda index: point(name, index) - point("ml", index), sets)
+        change_low, change_high, _ = bootstrap(lambda index: point(name, index) - point("baseline", index), sets)
+        print(f"MEASURE ablation gap_to_ml 16qam {name} = {gap:.3f} dB (paired 95% interval [{low:.3f}, {high:.3f}] "
+              f"dB, {dropped} of {BOOTSTRAP_SAMPLES} resamples without a crossing), against baseline "
+              f"{point(name) - point('baseline'):+.3f} dB [{change_low:+.3f}, {change_high:+.3f}]")
+        if gap <= TARGET_ML_GAP_DB:
+            closed.append(name)
+    print(f"ablation: {sets} sets, variants within {TARGET_ML_GAP_DB} dB: {', '.join(closed) or 'none'} "
+          f"({time.time() - run_started:.0f} s)")
+    return 0
+
+
 def smoke_sets():
     return [dh_channel.make_set(dh_channel.SEED_SMOKE, index, snr_db, SMOKE_MODULATION, SMOKE_VECTORS)
             for index, snr_db in enumerate(SMOKE_SNR_DB)]
@@ -473,10 +612,19 @@ def main():
             command.add_argument("--batch", type=int, help=f"channel sets per saved batch (default {ML_BATCH})")
             command.add_argument("--resume", action="store_true", help="go on from the saved errors of the work folder")
             command.add_argument("--references", help="saved errors of earlier runs (comma-separated) to take ML and float errors from")
+    command = commands.add_parser("ablation")
+    command.add_argument("--work", default=str(ROOT / "build/accuracy/ablation"))
+    command.add_argument("--jobs", type=int, default=3)
+    command.add_argument("--sets", type=int, help=f"channel sets (default {ABLATION_SETS})")
+    command.add_argument("--grid", help="comma-separated SNR points in dB (default ABLATION_GRID_DB)")
+    command.add_argument("--batch", type=int, help=f"channel sets per saved batch (default {ABLATION_BATCH})")
+    command.add_argument("--variants", default=ABLATION_VARIANTS, help="comma-separated variants")
+    command.add_argument("--references", help="saved errors of ml runs (comma-separated) to take ML and baseline "
+                         "errors from")
     for name in ("smoke-gen", "smoke-check"):
         commands.add_parser(name).add_argument("--dir", required=True)
     args = parser.parse_args()
-    handlers = {"ser": command_ser, "ml": command_ml, "smoke-gen": command_smoke_gen,
+    handlers = {"ser": command_ser, "ml": command_ml, "ablation": command_ablation, "smoke-gen": command_smoke_gen,
                 "smoke-check": command_smoke_check}
     try:
         return handlers[args.command](args)
