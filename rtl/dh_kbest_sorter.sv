@@ -10,23 +10,25 @@
 module dh_kbest_sorter
   import dh_pkg::*;
 #(
-    parameter  bit          ROOT  = 1'b0,
-    localparam int unsigned LANES = ROOT ? 1 : 2
+    parameter  bit          ROOT        = 1'b0,
+    // Register copies of the output slot, one per group of the slot's readers
+    parameter  int unsigned SLOT_COPIES = 1,
+    localparam int unsigned LANES       = ROOT ? 1 : 2
 ) (
-    input  logic                              clk_i,
+    input  logic                                   clk_i,
     // Only the assertions' disable condition samples the reset on the clock
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                              rst_ni,
+    input  logic                                   rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                              in_valid_i,
-    input  logic                              in_first_i,
-    input  logic                              in_last_i,
-    input  logic    [SLOT_W-1:0]              in_slot_i,
-    input  logic    [KREG_W-1:0]              in_k_i,
-    input  dh_key_t [ LANES-1:0][N_CHILD-1:0] in_keys_i,
-    output logic                              out_valid_o,
-    output logic    [SLOT_W-1:0]              out_slot_o,
-    output dh_key_t [ K_MAX-1:0]              out_keys_o
+    input  logic                                   in_valid_i,
+    input  logic                                   in_first_i,
+    input  logic                                   in_last_i,
+    input  logic    [     SLOT_W-1:0]              in_slot_i,
+    input  logic    [     KREG_W-1:0]              in_k_i,
+    input  dh_key_t [      LANES-1:0][N_CHILD-1:0] in_keys_i,
+    output logic                                   out_valid_o,
+    output logic    [SLOT_COPIES-1:0][ SLOT_W-1:0] out_slot_o,
+    output dh_key_t [      K_MAX-1:0]              out_keys_o
 );
 
   localparam dh_key_t InvalidKey = '{valid: 1'b0, metric: '1, index: '1};
@@ -39,12 +41,15 @@ module dh_kbest_sorter
   // Cycles from the last pair to the sorted list
   localparam int unsigned Latency = ROOT ? 4 : 7;
 
-  // Vector tag pipeline
-  logic    [Latency-1:0]             stage_q;
-  logic    [Latency-1:0][SLOT_W-1:0] slot_q;
-  logic    [Latency-1:0][KREG_W-1:0] k_q;
-  logic                              vector_done;
-  dh_key_t [  K_MAX-1:0]             final_keys;
+  // Vector tag pipeline. The last slot stage is copied per group of readers, and synthesis must not merge
+  // the copies back, because the layer's list reads select on this slot and one register would drive
+  // them all.
+  logic    [    Latency-1:0]             stage_q;
+  logic    [    Latency-2:0][SLOT_W-1:0] slot_q;
+  (* keep *)logic    [SLOT_COPIES-1:0][SLOT_W-1:0] out_slot_q;
+  logic    [    Latency-1:0][KREG_W-1:0] k_q;
+  logic                                  vector_done;
+  dh_key_t [      K_MAX-1:0]             final_keys;
 
   assign vector_done = in_valid_i && in_last_i;
 
@@ -57,8 +62,9 @@ module dh_kbest_sorter
   end
 
   always_ff @(posedge clk_i) begin
-    slot_q <= {slot_q[Latency-2:0], in_slot_i};
-    k_q    <= {k_q[Latency-2:0], in_k_i};
+    slot_q     <= {slot_q[Latency-3:0], in_slot_i};
+    out_slot_q <= {SLOT_COPIES{slot_q[Latency-2]}};
+    k_q        <= {k_q[Latency-2:0], in_k_i};
   end
 
   if (ROOT) begin : g_root
@@ -264,7 +270,7 @@ module dh_kbest_sorter
   end
 
   assign out_valid_o = stage_q[Latency-1];
-  assign out_slot_o  = slot_q[Latency-1];
+  assign out_slot_o  = out_slot_q;
 
   function automatic logic list_ok(input dh_key_t [K_MAX-1:0] list);
     logic ok;
@@ -279,6 +285,7 @@ module dh_kbest_sorter
                    in_valid_i, in_valid_i && in_first_i, in_valid_i && in_last_i})
   `DH_ASSERT_KNOWN(OutputValidKnown, out_valid_o)
   `DH_ASSERT(OutputInKeyOrder, out_valid_o |-> list_ok(out_keys_o))
+  `DH_ASSERT(SlotCopiesAgree, out_slot_q == {SLOT_COPIES{out_slot_q[0]}})
   `DH_COVER(ShortList, out_valid_o && !out_keys_o[K_MAX-1].valid)
 
 endmodule

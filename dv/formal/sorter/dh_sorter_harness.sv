@@ -460,8 +460,11 @@ module dh_sorter_harness
       if (started_q && rst_ni) begin
         // The sorter's vector pipeline runs with the harness's
         assert (u_sorter.stage_q == expect_valid_q);
-        for (int i = 0; i < LATENCY; i++) begin
+        for (int i = 0; i + 1 < LATENCY; i++) begin
           assert (!expect_valid_q[i] || (u_sorter.slot_q[i] == expect_q[i].slot));
+        end
+        assert (!expect_valid_q[LATENCY-1] || (u_sorter.out_slot_q[0] == expect_q[LATENCY-1].slot));
+        for (int i = 0; i < LATENCY; i++) begin
           assert (!expect_valid_q[i] || (u_sorter.k_q[i] == expect_q[i].k));
         end
         // Counts that keys can give: at most a key per lane and pair, the watched key behind its count,

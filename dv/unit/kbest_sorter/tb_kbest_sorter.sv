@@ -5,6 +5,8 @@ module tb_kbest_sorter;
   localparam int unsigned IssueCycles = (K_MAX + 1) / 2;
   localparam int unsigned FoldedLatency = 7;
   localparam int unsigned RootLatency = 4;
+  // A non-root layer reads a copy of the output slot per survivor rank
+  localparam int unsigned FoldedSlotCopies = K_MAX;
 
   typedef struct {
     int unsigned       cycle;
@@ -19,18 +21,19 @@ module tb_kbest_sorter;
   always #5 clk_i = ~clk_i;
 
   // Folded sorter of a non-root layer
-  logic                              fold_in_valid;
-  logic                              fold_in_first;
-  logic                              fold_in_last;
-  logic    [SLOT_W-1:0]              fold_in_slot;
-  logic    [KREG_W-1:0]              fold_in_k;
-  dh_key_t [       1:0][N_CHILD-1:0] fold_in_keys;
-  logic                              fold_out_valid;
-  logic    [SLOT_W-1:0]              fold_out_slot;
-  dh_key_t [ K_MAX-1:0]              fold_out_keys;
+  logic                                        fold_in_valid;
+  logic                                        fold_in_first;
+  logic                                        fold_in_last;
+  logic    [          SLOT_W-1:0]              fold_in_slot;
+  logic    [          KREG_W-1:0]              fold_in_k;
+  dh_key_t [                 1:0][N_CHILD-1:0] fold_in_keys;
+  logic                                        fold_out_valid;
+  logic    [FoldedSlotCopies-1:0][ SLOT_W-1:0] fold_out_slot;
+  dh_key_t [           K_MAX-1:0]              fold_out_keys;
 
   dh_kbest_sorter #(
-      .ROOT(1'b0)
+      .ROOT       (1'b0),
+      .SLOT_COPIES(FoldedSlotCopies)
   ) u_folded (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -279,7 +282,15 @@ module tb_kbest_sorter;
 
   always @(posedge clk_i) begin
     if (rst_ni && fold_out_valid) begin
-      check_list("folded", fold_out_slot, fold_out_keys, fold_expect, FoldedLatency);
+      for (int c = 1; c < FoldedSlotCopies; c++) begin
+        checks++;
+        if (fold_out_slot[c] !== fold_out_slot[0]) begin
+          $error("folded: slot copy %0d holds %0d, copy 0 holds %0d", c, fold_out_slot[c],
+                 fold_out_slot[0]);
+          errors++;
+        end
+      end
+      check_list("folded", fold_out_slot[0], fold_out_keys, fold_expect, FoldedLatency);
     end
     if (rst_ni && root_out_valid) begin
       check_list("root", root_out_slot, root_out_keys, root_expect, RootLatency);
