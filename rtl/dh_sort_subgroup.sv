@@ -251,6 +251,10 @@ module dh_sort_subgroup
     `DH_ASSERT(LoadAfterLastInsert, load_i |-> !(insert_valid_q && insert_last_q))
   end else begin : g_no_hold
     logic loaded_q;
+    // Valid bits of the presented list, loaded with those of the list. The merge node's comparators
+    // and selects read this copy and the compare stage reads the list, and synthesis must not merge
+    // the two, because one register would drive both.
+    (* keep *) logic [LEN-1:0] out_valid_q;
 
     always_ff @(posedge clk_i) begin
       if (insert_valid_q) begin
@@ -260,10 +264,26 @@ module dh_sort_subgroup
       end
     end
 
+    always_ff @(posedge clk_i) begin
+      for (int i = 0; i < LEN; i++) begin
+        if (insert_valid_q) begin
+          out_valid_q[i] <= list_d[i].valid;
+        end else if (load_i) begin
+          out_valid_q[i] <= load_list_i[i].valid;
+        end
+      end
+    end
+
     always_comb begin
       for (int i = 0; i < LEN; i++) begin
-        list_o[i] = to_key(list_q[i], loaded_q);
+        list_o[i] = to_key('{valid: out_valid_q[i], metric: list_q[i].metric, rank: list_q[i].rank},
+                           loaded_q);
       end
+    end
+
+    for (genvar i = 0; i < LEN; i++) begin : g_valid_copy
+      `DH_ASSERT(ValidCopyAgrees,
+                 $past(insert_valid_q || load_i) |-> out_valid_q[i] == list_q[i].valid)
     end
 
     `DH_ASSERT(LoadBetweenVectors, load_i |-> !insert_valid_q)
