@@ -2,7 +2,8 @@
 //
 // A survivor enters every cycle. We form its estimate, whose first register is the input register,
 // carry its layer parameters alongside, and run the cluster selector and the distance pipeline side by
-// side, so the 16 children leave a fixed LATENCY cycles later. Parameter fields travel with the
+// side, so the 16 children leave a fixed LATENCY cycles later. The parent metric is taken less in_base_i,
+// the metric of the list's first entry, in two halves over two stages while the estimate forms. Parameter fields travel with the
 // survivor, so the caller may change param_i as soon as the last survivor of a vector has entered.
 // LATENCY is not a setting: the caller passes the value it relies on, and elaboration stops if it
 // differs from the pipeline depth.
@@ -22,6 +23,7 @@ module dh_child_gen
     input  logic                         in_valid_i,
     input  logic            [RANK_W-1:0] in_rank_i,
     input  dh_surv_t                     in_surv_i,
+    input  logic            [ MET_W-1:0] in_base_i,
     // The K field is the sorter's
     /* verilator lint_off UNUSEDSIGNAL */
     input  dh_layer_param_t              param_i,
@@ -50,9 +52,17 @@ module dh_child_gen
   logic [EstimateLatency-1:0][THR_W-1:0] t2_q;
   logic [EstimateLatency-1:0][GAIN_W-1:0] gain_q;
   logic [EstimateLatency-1:0][WT_W-1:0] weight_q;
-  logic [EstimateLatency-1:0][MET_W-1:0] metric_q;
+  logic [EstimateLatency-2:0][MET_W-1:0] metric_q;
   logic [EstimateLatency-1:0] survivor_valid_q;
   logic [RankDepth-1:0][RANK_W-1:0] rank_pipe_q;
+
+  // Relative parent metric: lower half with its borrow, then the upper half
+  localparam int unsigned LowW = MET_W / 2;
+  localparam int unsigned HighW = MET_W - LowW;
+  logic [LowW:0] metric_low_q;
+  logic [HighW-1:0] metric_high_q;
+  logic [HighW-1:0] base_high_q;
+  logic [MET_W-1:0] relative_metric;
 
   logic estimate_valid;
   dh_cplx_e_t estimate;
@@ -94,10 +104,17 @@ module dh_child_gen
     t2_q             <= {t2_q[EstimateLatency-2:0], param_i.t2};
     gain_q           <= {gain_q[EstimateLatency-2:0], param_i.gain};
     weight_q         <= {weight_q[EstimateLatency-2:0], param_i.weight};
-    metric_q         <= {metric_q[EstimateLatency-2:0], in_surv_i.metric};
+    metric_low_q     <= {1'b0, in_surv_i.metric[LowW-1:0]} - {1'b0, in_base_i[LowW-1:0]};
+    metric_high_q    <= in_surv_i.metric[MET_W-1:LowW];
+    base_high_q      <= in_base_i[MET_W-1:LowW];
+    metric_q         <= {metric_q[EstimateLatency-3:0], relative_metric};
     survivor_valid_q <= {survivor_valid_q[EstimateLatency-2:0], in_surv_i.valid};
     rank_pipe_q      <= {rank_pipe_q[RankDepth-2:0], in_rank_i};
   end
+
+  assign relative_metric = {
+    metric_high_q - base_high_q - HighW'(metric_low_q[LowW]), metric_low_q[LowW-1:0]
+  };
 
   // Cluster selection
   dh_cluster_select #(
@@ -130,7 +147,7 @@ module dh_child_gen
       .e_i             (estimate),
       .modulation_i    (mod_q[EstimateLatency-1]),
       .weight_i        (weight_q[EstimateLatency-1]),
-      .metric_i        (metric_q[EstimateLatency-1]),
+      .metric_i        (metric_q[EstimateLatency-2]),
       .survivor_valid_i(survivor_valid_q[EstimateLatency-1]),
       .box_valid_i     (box_valid),
       .box_lo_i        (box_lo),

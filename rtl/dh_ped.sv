@@ -4,7 +4,8 @@
 // levels on each axis while the cluster selector runs. With d the clamped distance to k0 and S = rnd(d^2, 10),
 // level k0 + s has the rounded square S - s d + 256 s^2, so one square and two products per weight byte
 // serve all five levels. Once the box arrives we pick its levels, and each child's metric is one
-// saturating add, split over two stages, of an I term that already holds the parent metric and a Q term.
+// saturating add of the parent metric, an I term and a Q term, in two halves over two stages. The terms
+// leave their own stage as halves too, with the carry of the lower half kept apart.
 `include "dh_assert.svh"
 
 module dh_ped
@@ -51,7 +52,8 @@ module dh_ped
   // Stages before the box: slice, square, partial products, products, level products, axis terms
   localparam int unsigned DistanceDepth = BOX_DELAY - 5;
   localparam int unsigned WeightDepth = BOX_DELAY - 2;
-  localparam int unsigned MetricDepth = BOX_DELAY - 1;
+  localparam int unsigned MetricDepth = BOX_DELAY + 1;
+  localparam int unsigned MetricLowStage = BOX_DELAY - 2;
   localparam int unsigned SignDepth = 5;
 
   // The distance of the clamped estimate to k0 is at most 512, and inside the outer levels the
@@ -82,6 +84,9 @@ module dh_ped
   localparam int unsigned LowerKeepW = LevelProductW - RoundShift;
   localparam int unsigned TermSumW = MET_W + 2;
   localparam int unsigned SplitW = MET_W / 2;
+  localparam int unsigned TermHighW = MET_W - SplitW + 1;
+  localparam int unsigned LowSumW = SplitW + 3;
+  localparam int unsigned HighSumW = MET_W - SplitW + 3;
 
   typedef logic signed [DistanceW-1:0] distance_t;
   typedef logic [MagnitudeW-1:0] magnitude_t;
@@ -99,16 +104,18 @@ module dh_ped
     distance_t distance;
   } slice_t;
 
-  // Weighted square of one level on one axis: saturated, or the value below 2^20
+  // Weighted square of one level on one axis, (high + carry) 2^SplitW + low unless saturated
   typedef struct packed {
     logic saturated;
-    logic [MET_W-1:0] value;
+    logic [TermHighW-1:0] high;
+    logic [1:0] carry;
+    logic [SplitW-1:0] low;
   } term_t;
 
-  // Upper half of a picked term
+  // Upper half of a picked term, with the parent metric's upper half for the I axis
   typedef struct packed {
     logic saturated;
-    logic [MET_W-SplitW-1:0] value;
+    logic [TermHighW:0] value;
   } high_t;
 
   logic [Latency-1:0] valid_q;
@@ -144,7 +151,7 @@ module dh_ped
   logic [1:0][NumAxes-1:0][WIDTH_W-1:0] box_width_q;
   logic [1:0] box_survivor_q;
   term_t [NumAxes-1:0][SideLevels-1:0] pick_d, pick_q;
-  logic [N_CHILD-1:0][SplitW:0] low_sum_d, low_sum_q;
+  logic [N_CHILD-1:0][LowSumW-1:0] low_sum_d, low_sum_q;
   high_t [NumAxes-1:0][SideLevels-1:0] high_d, high_q;
   logic [N_CHILD-1:0] child_valid_d, child_valid_q;
   logic [N_CHILD-1:0][MET_W-1:0] metric_d, metric_out_q;
@@ -342,18 +349,28 @@ module dh_ped
     lower_q      <= lower_d;
   end
 
-  // Axis terms rnd(w T, 8), the I term with the parent metric added
+  // Axis terms rnd(w T, 8) as a lower half with its carry and an upper half, the I term's lower half with
+  // the parent metric's
   always_comb begin
     for (int axis = 0; axis < NumAxes; axis++) begin
       for (int idx = 0; idx < NumLevels; idx++) begin
-        logic [TermSumW-1:0] sum;
-        sum = (TermSumW'(upper_q[axis][idx]) << PartW) + TermSumW'(middle_q[axis][idx]) +
-            TermSumW'(lower_q[axis][idx]);
+        logic [TermSumW-1:0] upper;
+        logic [TermSumW-1:0] middle;
+        logic [TermSumW-1:0] lower;
+        logic [  SplitW+1:0] low;
+        upper = TermSumW'(upper_q[axis][idx]) << PartW;
+        middle = TermSumW'(middle_q[axis][idx]);
+        lower = TermSumW'(lower_q[axis][idx]);
+        low = (SplitW + 2)'(upper[SplitW-1:0]) + (SplitW + 2)'(middle[SplitW-1:0]) +
+            (SplitW + 2)'(lower[SplitW-1:0]);
         if (axis == 0) begin
-          sum = sum + TermSumW'(metric_q[MetricDepth-1]);
+          low = low + (SplitW + 2)'(metric_q[MetricLowStage][SplitW-1:0]);
         end
-        term_d[axis][idx].saturated = upper_over_q[axis][idx] || (|sum[TermSumW-1:MET_W]);
-        term_d[axis][idx].value = sum[MET_W-1:0];
+        term_d[axis][idx].saturated = upper_over_q[axis][idx];
+        term_d[axis][idx].high = TermHighW'(upper >> SplitW) + TermHighW'(middle >> SplitW) +
+            TermHighW'(lower >> SplitW);
+        term_d[axis][idx].carry = low[SplitW+1:SplitW];
+        term_d[axis][idx].low = low[SplitW-1:0];
       end
     end
   end
@@ -386,18 +403,22 @@ module dh_ped
     box_survivor_q <= {box_survivor_q[0], survivor_valid_q[BOX_DELAY-1]};
   end
 
-  // Lower halves of each child's sum, with their carry
+  // Lower halves of each child's sum, and the terms' carries above them
   always_comb begin
     for (int qo = 0; qo < SideLevels; qo++) begin
       for (int io = 0; io < SideLevels; io++) begin
-        low_sum_d[SideLevels*qo+io] = (SplitW + 1)'(pick_q[0][io].value[SplitW-1:0]) +
-            (SplitW + 1)'(pick_q[1][qo].value[SplitW-1:0]);
+        low_sum_d[SideLevels*qo+io] = LowSumW'(pick_q[0][io].low) + LowSumW'(pick_q[1][qo].low) +
+            (LowSumW'(pick_q[0][io].carry) << SplitW) + (LowSumW'(pick_q[1][qo].carry) << SplitW);
       end
     end
     for (int axis = 0; axis < NumAxes; axis++) begin
       for (int pos = 0; pos < SideLevels; pos++) begin
         high_d[axis][pos].saturated = pick_q[axis][pos].saturated;
-        high_d[axis][pos].value = pick_q[axis][pos].value[MET_W-1:SplitW];
+        high_d[axis][pos].value = (TermHighW + 1)'(pick_q[axis][pos].high);
+        if (axis == 0) begin
+          high_d[axis][pos].value = high_d[axis][pos].value +
+              (TermHighW + 1)'(metric_q[MetricDepth-1][MET_W-1:SplitW]);
+        end
       end
     end
   end
@@ -412,7 +433,7 @@ module dh_ped
     return SYM_W'({level, 1'b0} - axis_levels(modulation) + count_t'(1));
   endfunction
 
-  // metric = min(MET_MAX, I term + Q term), zero for an invalid child
+  // metric = min(MET_MAX, parent metric + I term + Q term), zero for an invalid child
   always_comb begin
     for (int axis = 0; axis < NumAxes; axis++) begin
       for (int pos = 0; pos < SideLevels; pos++) begin
@@ -424,17 +445,16 @@ module dh_ped
     for (int qo = 0; qo < SideLevels; qo++) begin
       for (int io = 0; io < SideLevels; io++) begin
         int unsigned slot;
-        logic [MET_W-SplitW:0] high_sum;
+        logic [HighSumW-1:0] high_sum;
         slot = SideLevels * qo + io;
-        high_sum = (MET_W - SplitW + 1)'(high_q[0][io].value) +
-            (MET_W - SplitW + 1)'(high_q[1][qo].value) +
-            (MET_W - SplitW + 1)'(low_sum_q[slot][SplitW]);
+        high_sum = HighSumW'(high_q[0][io].value) + HighSumW'(high_q[1][qo].value) +
+            HighSumW'(low_sum_q[slot][LowSumW-1:SplitW]);
         child_valid_d[slot] = box_survivor_q[1] &&
             io < int'(box_width_q[1][0]) && qo < int'(box_width_q[1][1]);
         if (!child_valid_d[slot]) begin
           metric_d[slot] = '0;
         end else if (high_q[0][io].saturated || high_q[1][qo].saturated ||
-                     high_sum[MET_W-SplitW]) begin
+                     (|high_sum[HighSumW-1:MET_W-SplitW])) begin
           metric_d[slot] = MET_MAX;
         end else begin
           metric_d[slot] = {high_sum[MET_W-SplitW-1:0], low_sum_q[slot][SplitW-1:0]};

@@ -1,9 +1,9 @@
 // One layer of the K-best tree search: children of every survivor, partial sort and survivor gather
 //
-// A vector's survivor list arrives in one cycle, and we store every parent metric less that of position 0,
-// so metrics stay bounded however many layers lie above. We read the layer parameters written earlier for
-// its slot, then issue the survivors two a cycle to two child generators (the root's single survivor on one
-// lane). Their children enter the partial sorter as {metric, index} keys with index = 16 rank + slot, and
+// A vector's survivor list arrives in one cycle. We read the layer parameters written earlier for its
+// slot, then issue the survivors two a cycle to two child generators (the root's single survivor on one
+// lane), each with the metric of position 0, which the generators subtract so that metrics stay bounded
+// however many layers lie above. Their children enter the partial sorter as {metric, index} keys with index = 16 rank + slot, and
 // the winning keys are turned back into paths: the parent's symbols come from the stored input list and
 // the child's symbol from its survivor's box corner plus the slot offset.
 `include "dh_assert.svh"
@@ -115,6 +115,7 @@ module dh_tree_layer
   logic            [    Lanes-1:0]             lane_valid_q;
   logic            [    Lanes-1:0][RANK_W-1:0] lane_rank_q;
   dh_surv_t        [    Lanes-1:0]             lane_surv_q;
+  logic            [    MET_W-1:0]             lane_base_q;
   logic                                        fetch_done;
 
   assign fetch_done = fetch_q && (fetch_count_q == CountW'(IssueCycles - 1));
@@ -141,19 +142,16 @@ module dh_tree_layer
     end
   end
 
-  // Parent metrics relative to the best parent at position 0
   always_ff @(posedge clk_i) begin
     if (list_valid_i) begin
       vector_slot_q <= list_slot_i;
       issue_list_q  <= list_i[Survivors-1:0];
-      for (int r = 0; r < Survivors; r++) begin
-        issue_list_q[r].metric <= list_i[r].metric - list_i[0].metric;
-      end
     end
     if (read_q) begin
       param_q <= read_param;
     end
     if (fetch_q) begin
+      lane_base_q <= issue_list_q[0].metric;
       for (int l = 0; l < Lanes; l++) begin
         lane_rank_q[l] <= RANK_W'(Lanes * int'(fetch_count_q) + l);
         lane_surv_q[l] <= '0;
@@ -182,6 +180,7 @@ module dh_tree_layer
         .in_valid_i    (lane_valid_q[l]),
         .in_rank_i     (lane_rank_q[l]),
         .in_surv_i     (lane_surv_q[l]),
+        .in_base_i     (lane_base_q),
         .param_i       (param_q),
         .out_valid_o   (child_valid[l]),
         .out_children_o(children[l])

@@ -10,6 +10,7 @@ module tb_child_gen;
   logic in_valid;
   logic [RANK_W-1:0] in_rank;
   dh_surv_t [N_ANT-1:0] in_surv;
+  logic [MET_W-1:0] in_base;
   dh_layer_param_t [N_ANT-1:0] in_param;
   logic [N_ANT-1:0] out_valid;
   dh_children_t [N_ANT-1:0] out_children;
@@ -34,6 +35,7 @@ module tb_child_gen;
         .in_valid_i    (in_valid),
         .in_rank_i     (in_rank),
         .in_surv_i     (in_surv[layer]),
+        .in_base_i     (in_base),
         .param_i       (in_param[layer]),
         .out_valid_o   (out_valid[layer]),
         .out_children_o(out_children[layer])
@@ -65,6 +67,7 @@ module tb_child_gen;
 
     in_valid = stim.valid;
     in_rank  = stim.rank;
+    in_base  = stim.base;
     for (int layer = 0; layer < N_ANT; layer++) begin
       in_surv[layer]  = layer_survivor(stim, layer);
       in_param[layer] = stim.param[layer];

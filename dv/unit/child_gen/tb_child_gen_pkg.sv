@@ -17,6 +17,8 @@ package tb_child_gen_pkg;
     logic valid;
     logic [RANK_W-1:0] rank;
     dh_surv_t surv;
+    // Metric of the list's first entry, at most the survivor's
+    logic [MET_W-1:0] base;
     dh_layer_param_t [N_ANT-1:0] param;
   } stim_t;
 
@@ -134,6 +136,13 @@ package tb_child_gen_pkg;
       1: stim.surv.metric = MET_W'($urandom_range(MET_MAX));
       default: stim.surv.metric = MET_W'($urandom_range(1 << 16));
     endcase
+    case ($urandom_range(
+        7
+    ))
+      0, 1, 2, 3: stim.base = '0;
+      4: stim.base = stim.surv.metric;
+      default: stim.base = MET_W'($urandom_range(32'(stim.surv.metric)));
+    endcase
     for (int layer = 0; layer < N_ANT; layer++) begin
       stim.surv.sym[layer].re = rand_level(mods[layer]);
       stim.surv.sym[layer].im = rand_level(mods[layer]);
@@ -192,6 +201,7 @@ package tb_child_gen_pkg;
     stim.surv        = '0;
     stim.surv.valid  = 1'b1;
     stim.surv.metric = metric;
+    stim.base        = '0;
     for (int layer = 0; layer < N_ANT; layer++) begin
       stim.surv.sym[layer].re = rand_level(rand_mod());
       stim.surv.sym[layer].im = rand_level(rand_mod());
@@ -244,6 +254,7 @@ package tb_child_gen_pkg;
         expect_t exp;
         dh_surv_t surv;
         surv = layer_survivor(stim, layer);
+        surv.metric = stim.surv.metric - stim.base;
         dh_dpi_child_gen(stim.param[layer], layer, int'(stim.rank), surv, children);
         exp.children   = dh_children_t'(children);
         exp.surv_valid = surv.valid;
