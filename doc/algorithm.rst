@@ -273,13 +273,18 @@ axes take this from the box before sizing.
 - If g < t1 (grow): first the I axis, if w_I < M and (w_I + 1) w_Q <= ``N_CAND``, grows by one level, at
   the high side if (near high and b_hi < M - 1) or b_lo = 0, otherwise at the low side. Then the Q axis
   likewise, if w_Q < M and w_I (w_Q + 1) <= ``N_CAND`` with the new w_I.
-- Otherwise, if g > t2 (shrink): each axis with w > 2 drops one level, b_lo if near high, b_hi otherwise.
+- Otherwise, if g > t2 (shrink) and the box holds more than 4 points (w_I w_Q > 4): the box keeps its
+  bounds and drops one point, the corner farthest from the estimate. On each axis the dropped corner sits
+  at b_lo if near high, b_hi otherwise, so its offsets are dI = 0 or w_I - 1 and dQ = 0 or w_Q - 1.
 
-An estimate exactly at the box centre counts as near high, so it grows at the high side and shrinks at the
-low side. The box always lies inside the constellation, never repeats a point and holds 4 to 16 points.
+An estimate exactly at the box centre counts as near high, so it grows at the high side and drops the low
+corner. The box always lies inside the constellation, never repeats a point and holds 4 to 16 points.
+Dropping a single point rather than a level on each axis keeps the strong layers' candidates: the root's gain
+exceeds t2 on most tones, and a level dropped on both axes there left 4 root paths for a list of 12, which
+cost about 0.5 dB against exhaustive ML in 16-QAM (``make accuracy-ablation``).
 
-**Children.** Child slot s = 4 qo + io for io, qo in 0 .. 3 is valid when io < w_I and qo < w_Q, and its
-symbol is (v(b_lo,I + io), v(b_lo,Q + qo)).
+**Children.** Child slot s = 4 qo + io for io, qo in 0 .. 3 is valid when io < w_I and qo < w_Q, and
+(io, qo) is not the dropped corner (dI, dQ) of a shrunk box. Its symbol is (v(b_lo,I + io), v(b_lo,Q + qo)).
 
 **Partial Euclidean distance.** For a valid child c:
 
