@@ -441,14 +441,13 @@ void dh_box(const dh_layer_param_t *param, dh_cplx_t e, dh_box_t *box) {
       }
     }
   } else if (param->gain > param->t2) {
-    for (ax = 0; ax < 2; ax++) {
-      if (box->hi[ax] - box->lo[ax] + 1 > 2) {
-        if (box->near_high[ax]) {
-          box->lo[ax]++;
-        } else {
-          box->hi[ax]--;
-        }
-      }
+    /* the corner farthest from the estimate leaves a box of more than 4 points */
+    int width_i = box->hi[0] - box->lo[0] + 1;
+    int width_q = box->hi[1] - box->lo[1] + 1;
+    if (width_i * width_q > 4) {
+      box->dropped = 1;
+      box->drop[0] = box->near_high[0] ? 0 : width_i - 1;
+      box->drop[1] = box->near_high[1] ? 0 : width_q - 1;
     }
   }
 }
@@ -480,7 +479,8 @@ void dh_child_gen(const dh_layer_param_t *param, int layer, int rank, const dh_s
   for (slot = 0; slot < DH_N_CHILD; slot++) {
     int io = slot & 3;
     int qo = slot >> 2;
-    if (io <= box.hi[0] - box.lo[0] && qo <= box.hi[1] - box.lo[1]) {
+    int corner = box.dropped && io == box.drop[0] && qo == box.drop[1];
+    if (io <= box.hi[0] - box.lo[0] && qo <= box.hi[1] - box.lo[1] && !corner) {
       dh_cplx_t sym;
       sym.re = 2 * (box.lo[0] + io) - (levels - 1);
       sym.im = 2 * (box.lo[1] + qo) - (levels - 1);

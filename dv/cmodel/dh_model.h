@@ -139,6 +139,8 @@ typedef struct {
   int near_high[2];
   int lo[2];        /* after dynamic sizing */
   int hi[2];
+  int dropped;      /* a shrunk box lost one corner */
+  int drop[2];      /* offsets of that corner from lo, I then Q */
 } dh_box_t;
 
 /* Arithmetic primitives */

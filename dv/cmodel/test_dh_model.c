@@ -61,6 +61,23 @@ static void check_box(const char *name, int modulation, int64_t gain, int tb, in
   check(label, box.hi[1], hi_q);
 }
 
+/* Corner a shrunk box drops, as offsets from its low bounds */
+static void check_drop(const char *name, int modulation, int64_t gain, int64_t e_re, int64_t e_im, int dropped,
+                       int drop_i, int drop_q) {
+  dh_layer_param_t p = plain_param(modulation, gain, 0, 0);
+  dh_box_t box;
+  char label[128];
+  dh_box(&p, cplx(e_re, e_im), &box);
+  snprintf(label, sizeof(label), "%s dropped", name);
+  check(label, box.dropped, dropped);
+  if (dropped) {
+    snprintf(label, sizeof(label), "%s drop I", name);
+    check(label, box.drop[0], drop_i);
+    snprintf(label, sizeof(label), "%s drop Q", name);
+    check(label, box.drop[1], drop_q);
+  }
+}
+
 static void test_primitives(void) {
   static const int gray[16] = {0, 1, 3, 2, 6, 7, 5, 4, 12, 13, 15, 14, 10, 11, 9, 8};
   int k;
@@ -177,16 +194,22 @@ static void test_clusters(void) {
 
   /* on a point, 3 levels a side; exactly at the box centre counts as near high */
   check_box("16 e(1,1)", DH_MOD_16QAM, 4096, 1872, 256, 256, 1, 3, 1, 3);
-  check_box("16 e(1,1) shrink", DH_MOD_16QAM, 4916, 1872, 256, 256, 2, 3, 2, 3);
+  /* a strong layer keeps the box and drops the corner farthest from the estimate */
+  check_box("16 e(1,1) shrink", DH_MOD_16QAM, 4916, 1872, 256, 256, 1, 3, 1, 3);
+  check_drop("16 e(1,1) shrink", DH_MOD_16QAM, 4916, 256, 256, 1, 0, 0);
   check_box("16 e(1,1) grow", DH_MOD_16QAM, 3276, 1872, 256, 256, grow_i ? 0 : 1, 3, grow_q ? 0 : 1, 3);
   check_box("16 e(-1,-1) grow", DH_MOD_16QAM, 3276, 1872, -256, -256, 0, grow_i ? 3 : 2, 0, grow_q ? 3 : 2);
-  check_box("16 e(-1,-1) shrink", DH_MOD_16QAM, 4916, 1872, -256, -256, 1, 2, 1, 2);
+  check_box("16 e(-1,-1) shrink", DH_MOD_16QAM, 4916, 1872, -256, -256, 0, 2, 0, 2);
+  check_drop("16 e(-1,-1) shrink", DH_MOD_16QAM, 4916, -256, -256, 1, 0, 0);
+  check_drop("e(4.4,1.9) shrink", DH_MOD_16QAM, 4916, 1126, 486, 0, 0, 0);
   check_box("16 gain at t1 no sizing", DH_MOD_16QAM, 3277, 1872, 256, 256, 1, 3, 1, 3);
   check_box("16 gain at t2 no sizing", DH_MOD_16QAM, 4915, 1872, 256, 256, 1, 3, 1, 3);
   check_box("64 e(1,1) grow high", DH_MOD_64QAM, 0, 1872, 256, 256, 3, grow_i ? 6 : 5, 3, grow_q ? 6 : 5);
   check_box("64 e(0.98) grow low", DH_MOD_64QAM, 0, 1872, 250, 250, grow_i ? 2 : 3, 5, grow_q ? 2 : 3, 5);
-  check_box("64 e(1,1) shrink low", DH_MOD_64QAM, 65535, 1872, 256, 256, 4, 5, 4, 5);
-  check_box("64 e(0.98) shrink high", DH_MOD_64QAM, 65535, 1872, 250, 250, 3, 4, 3, 4);
+  check_box("64 e(1,1) shrink low", DH_MOD_64QAM, 65535, 1872, 256, 256, 3, 5, 3, 5);
+  check_drop("64 e(1,1) shrink low", DH_MOD_64QAM, 65535, 256, 256, 1, 0, 0);
+  check_box("64 e(0.98) shrink high", DH_MOD_64QAM, 65535, 1872, 250, 250, 3, 5, 3, 5);
+  check_drop("64 e(0.98) shrink high", DH_MOD_64QAM, 65535, 250, 250, 1, 2, 2);
   /* grow uses the new I width for the Q test */
   check_box("64 e(1,0.98) grow", DH_MOD_64QAM, 0, 1872, 256, 250, 3, grow_i ? 6 : 5, grow_q ? 2 : 3, 5);
 
