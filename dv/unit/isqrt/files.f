@@ -1,0 +1,2 @@
+rtl/dh_isqrt.sv
+dv/unit/isqrt/tb_isqrt.sv
