@@ -78,6 +78,30 @@ static void check_drop(const char *name, int modulation, int64_t gain, int64_t e
   }
 }
 
+/* Valid mask of a root's children at e = ztg, and every valid child's symbol from the box's low bounds */
+static void check_children(const char *name, int modulation, int64_t gain, int tb, int64_t e_re, int64_t e_im,
+                           int lo_i, int lo_q, int mask) {
+  dh_layer_param_t p = plain_param(modulation, gain, e_re, e_im);
+  int levels = dh_levels(modulation);
+  dh_children_t ch;
+  dh_surv_t root;
+  char label[96];
+  int slot, seen = 0;
+  p.tb = tb;
+  memset(&root, 0, sizeof(root));
+  root.valid = 1;
+  dh_child_gen(&p, DH_N_ANT - 1, 0, &root, &ch);
+  for (slot = 0; slot < DH_N_CHILD; slot++) {
+    seen |= ch.valid[slot] << slot;
+    if (ch.valid[slot]) {
+      snprintf(label, sizeof(label), "%s slot %d sym", name, slot);
+      check_cplx(label, ch.sym[slot], 2 * (lo_i + (slot & 3)) - (levels - 1), 2 * (lo_q + (slot >> 2)) - (levels - 1));
+    }
+  }
+  snprintf(label, sizeof(label), "%s valid mask", name);
+  check(label, seen, mask);
+}
+
 static void test_primitives(void) {
   static const int gray[16] = {0, 1, 3, 2, 6, 7, 5, 4, 12, 13, 15, 14, 10, 11, 9, 8};
   int k;
@@ -236,6 +260,47 @@ static void test_clusters(void) {
     dh_box(&p, cplx(-300, 4351), &box);
     check_cplx("256 inside es", box.es, -300, 4351);
   }
+}
+
+static void test_shrink(void) {
+  /* 16-QAM with every cluster kept (tb = 0): k0 of 1 or 2 gives a 3-level axis, 0 or 3 a 2-level one */
+  check_box("3x3 above", DH_MOD_16QAM, 65535, 0, 400, 300, 1, 3, 1, 3);
+  check_drop("3x3 above", DH_MOD_16QAM, 65535, 400, 300, 1, 0, 0);
+  check_children("3x3 above", DH_MOD_16QAM, 65535, 0, 400, 300, 1, 1, 0x0776);
+  check_drop("3x3 below", DH_MOD_16QAM, 65535, 100, 200, 1, 2, 2);
+  check_children("3x3 below", DH_MOD_16QAM, 65535, 0, 100, 200, 1, 1, 0x0377);
+  /* I exactly at the box centre (+1.0) counts as near high, Q one LSB below it does not */
+  check_drop("3x3 centre", DH_MOD_16QAM, 65535, 256, 255, 1, 0, 2);
+  check_children("3x3 centre", DH_MOD_16QAM, 65535, 0, 256, 255, 1, 1, 0x0677);
+  check_drop("3x3 centre both", DH_MOD_16QAM, 65535, -256, -256, 1, 0, 0);
+  check_children("3x3 centre both", DH_MOD_16QAM, 65535, 0, -256, -256, 0, 0, 0x0776);
+
+  /* 3 x 2: I box 0..2 with e below its centre, Q box 2..3 with e above its centre */
+  check_box("3x2", DH_MOD_16QAM, 65535, 0, -300, 700, 0, 2, 2, 3);
+  check_drop("3x2", DH_MOD_16QAM, 65535, -300, 700, 1, 2, 0);
+  check_children("3x2", DH_MOD_16QAM, 65535, 0, -300, 700, 0, 2, 0x0073);
+  /* 2 x 3: I box 0..1 below its centre, Q box 0..2 exactly at its centre */
+  check_box("2x3", DH_MOD_16QAM, 65535, 0, -700, -256, 0, 1, 0, 2);
+  check_drop("2x3", DH_MOD_16QAM, 65535, -700, -256, 1, 1, 0);
+  check_children("2x3", DH_MOD_16QAM, 65535, 0, -700, -256, 0, 0, 0x0331);
+
+  /* 4 points never shrink */
+  check_drop("16 2x2 strong", DH_MOD_16QAM, 65535, 700, 700, 0, 0, 0);
+  check_children("16 2x2 strong", DH_MOD_16QAM, 65535, 0, 700, 700, 2, 2, 0x0033);
+  check_drop("QPSK strong", DH_MOD_QPSK, 65535, 100, -100, 0, 0, 0);
+  check_children("QPSK strong", DH_MOD_QPSK, 65535, 0, 100, -100, 0, 0, 0x0033);
+  check_children("QPSK strong centre", DH_MOD_QPSK, 65535, 0, 0, 0, 0, 0, 0x0033);
+
+  /* the gain must exceed t2, and a weak or middle layer never drops a point */
+  check_drop("3x3 gain at t2", DH_MOD_16QAM, 4915, 400, 300, 0, 0, 0);
+  check_children("3x3 gain at t2", DH_MOD_16QAM, 4915, 0, 400, 300, 1, 1, 0x0777);
+  check_drop("3x3 gain t2 + 1", DH_MOD_16QAM, 4916, 400, 300, 1, 0, 0);
+  check_drop("3x3 gain below t1", DH_MOD_16QAM, 3276, 400, 300, 0, 0, 0);
+
+  /* 256-QAM 3 x 3 inside the constellation: box 7..9 on both axes, centre +1.0 */
+  check_box("256 3x3", DH_MOD_256QAM, 65535, 0, 300, 200, 7, 9, 7, 9);
+  check_drop("256 3x3", DH_MOD_256QAM, 65535, 300, 200, 1, 0, 2);
+  check_children("256 3x3", DH_MOD_256QAM, 65535, 0, 300, 200, 7, 7, 0x0677);
 }
 
 static void test_ped(void) {
@@ -1067,6 +1132,7 @@ int main(void) {
   test_primitives();
   test_slicing();
   test_clusters();
+  test_shrink();
   test_ped();
   test_estimate();
   test_selection();
