@@ -21,15 +21,17 @@ DEFAULT_CONFIG = {"k": 12, "t1": 3277, "t2": 4915, "tb": 1872, "clip": 31}
 #   no_sizing   no dynamic sizing, the box of the kept clusters at every gain
 #   grow_all    the box grown as for a weak layer at every gain, never narrowed
 #   no_shrink   the box grown below t1 as usual, never narrowed
-#   shrink_one_axis  above t2 only the axis whose estimate lies farther from its box centre is narrowed
-#   shrink_one_point  above t2 only the child farthest from the estimate is dropped, from boxes of more
-#               than 4 children
+#   shrink_levels  above t2 each axis wider than 2 levels drops its level farthest from the estimate,
+#               instead of the box dropping its farthest corner
+#   shrink_one_axis  as shrink_levels, but only the axis whose estimate lies farther from its box centre
+#   shrink_one_point  the specification's rule above t2 (the default), which overrides shrink_levels, so
+#               shrink_levels+root_shrink_one_point narrows by levels below the root only
 #   root_*      one of the sizing changes at the root layer only, the others sized as usual
 #   unbiased    per-layer increment r_ii^2 |e - s|^2 - sigma^2 |s|^2, so every path metric is the ML
 #               metric up to a constant and the soft output takes it without the sigma^2 ||s||^2 correction
 #   centre_unbiased  the clusters are chosen around e r_ii^2 / (r_ii^2 - sigma^2), the estimate without
 #               the MMSE shrinkage, while the PED still uses e
-SIZING_ABLATIONS = ("no_sizing", "grow_all", "no_shrink", "shrink_one_axis", "shrink_one_point")
+SIZING_ABLATIONS = ("no_sizing", "grow_all", "no_shrink", "shrink_levels", "shrink_one_axis", "shrink_one_point")
 ABLATIONS = (("keep_edges", "unbiased", "centre_unbiased") + SIZING_ABLATIONS
              + tuple("root_" + name for name in SIZING_ABLATIONS))
 
@@ -105,7 +107,8 @@ def axis_box(es, m):
 
 
 def survivor_boxes(e, m, gain, config, n_cand, ablation=()):
-    """Box of every survivor after edge-ratio removal and dynamic sizing: (lo, hi) per axis."""
+    """Box of every survivor after edge-ratio removal and dynamic sizing: (lo, hi) per axis, then whether a
+    strong layer drops a corner and its offsets from lo on each axis."""
     tb = config["tb"] / 65536.0
     t1 = config["t1"] / 4096.0
     t2 = config["t2"] / 4096.0
@@ -148,6 +151,7 @@ def survivor_boxes(e, m, gain, config, n_cand, ablation=()):
         grow = np.full(np.broadcast(gain, e).shape, "grow_all" in ablation)
     if "no_sizing" in ablation or "grow_all" in ablation or "no_shrink" in ablation:
         shrink = np.zeros(np.broadcast(gain, e).shape, dtype=bool)
+    by_levels = ("shrink_levels" in ablation or "shrink_one_axis" in ablation) and "shrink_one_point" not in ablation
 
     width_i = hi_i - lo_i + 1
     width_q = hi_q - lo_q + 1
@@ -160,6 +164,14 @@ def survivor_boxes(e, m, gain, config, n_cand, ablation=()):
     high_q = (near_q & (hi_q < m - 1)) | (lo_q == 0)
     hi_q = np.where(grow_q & high_q, hi_q + 1, hi_q)
     lo_q = np.where(grow_q & ~high_q, lo_q - 1, lo_q)
+
+    # Strong layer: drop the corner farthest from the estimate, near high dropping the low side
+    width_i = hi_i - lo_i + 1
+    width_q = hi_q - lo_q + 1
+    drop = shrink & ~by_levels & (width_i * width_q > 4)
+    drop_i = np.where(near_i, 0, width_i - 1)
+    drop_q = np.where(near_q, 0, width_q - 1)
+    shrink = shrink & by_levels
 
     shrink_i = shrink & (width_i > 2)
     if "shrink_one_axis" in ablation:
@@ -175,7 +187,7 @@ def survivor_boxes(e, m, gain, config, n_cand, ablation=()):
     shrink_q = shrink & (width_q > 2)
     lo_q = np.where(shrink_q & near_q, lo_q + 1, lo_q)
     hi_q = np.where(shrink_q & ~near_q, hi_q - 1, hi_q)
-    return lo_i, hi_i, lo_q, hi_q
+    return lo_i, hi_i, lo_q, hi_q, drop, drop_i, drop_q
 
 
 def detect(h, y, nvar, modulation, config=None, k_max=12, n_cand=16, ablation=()):
@@ -221,22 +233,20 @@ def detect(h, y, nvar, modulation, config=None, k_max=12, n_cand=16, ablation=()
             d2 = (diagonal[:, layer] ** 2)[:, None]
             above = d2 > nvar[:, None]
             e_box = e * np.where(above, d2 / np.where(above, d2 - nvar[:, None], 1.0), 1.0)
-        if "shrink_one_point" in sizing:
-            sizing = tuple(sizing) + ("no_shrink",)
-        lo_i, hi_i, lo_q, hi_q = survivor_boxes(e_box, m, gain[:, layer][:, None], config, n_cand, sizing)
+        lo_i, hi_i, lo_q, hi_q, drop, drop_i, drop_q = survivor_boxes(e_box, m, gain[:, layer][:, None], config,
+                                                                      n_cand, sizing)
         es = np.clip(e.real, -(m + 1), m + 1) + 1j * np.clip(e.imag, -(m + 1), m + 1)
+        if "centre_unbiased" in ablation:
+            # The clusters move with e_box, but the dropped corner stays the one farthest from e
+            drop_i = np.where(es.real >= lo_i + hi_i - (m - 1), 0, hi_i - lo_i)
+            drop_q = np.where(es.imag >= lo_q + hi_q - (m - 1), 0, hi_q - lo_q)
 
         # Children in slot order
-        valid = ((slot_i < (hi_i - lo_i + 1)[..., None]) & (slot_q < (hi_q - lo_q + 1)[..., None])
+        corner = drop[..., None] & (slot_i == drop_i[..., None]) & (slot_q == drop_q[..., None])
+        valid = ((slot_i < (hi_i - lo_i + 1)[..., None]) & (slot_q < (hi_q - lo_q + 1)[..., None]) & ~corner
                  & np.isfinite(metric)[..., None])
         child = ((2 * (lo_i[..., None] + slot_i) - (m[..., None] - 1))
                  + 1j * (2 * (lo_q[..., None] + slot_q) - (m[..., None] - 1)))
-        if "shrink_one_point" in sizing:
-            distance = np.where(valid, np.abs(es[..., None] - child) ** 2, -1.0)
-            farthest = np.argmax(distance, axis=2)
-            narrow = gain[:, layer] > config["t2"] / 4096.0
-            drop = narrow[:, None] & (np.sum(valid, axis=2) > 4)
-            valid = valid & ~(drop[..., None] & (slot == farthest[..., None]))
         weight = (diagonal[:, layer] ** 2)[:, None, None] / (a[..., None] ** 2)
         ped = weight * np.abs(es[..., None] - child) ** 2
         if "unbiased" in ablation:
