@@ -70,12 +70,12 @@ ABLATION_SETS = 114
 ABLATION_GRID_DB = [20.0, 20.5, 21.0, 21.5, 22.0]
 ABLATION_BATCH = 12
 ABLATION_VARIANTS = ",".join([
-    "shrink_levels", "no_sizing", "shrink_levels+keep_edges", "shrink_levels+k16", "shrink_levels+unbiased",
-    "shrink_levels+unbiased+k16", "shrink_levels+unbiased+keep_edges", "shrink_levels+unbiased+keep_edges+k16",
-    "grow_all", "no_shrink", "shrink_levels+root_no_sizing", "shrink_levels+root_no_shrink",
-    "shrink_levels+root_grow_all", "shrink_levels+unbiased+root_no_shrink", "shrink_levels+centre_unbiased",
-    "shrink_levels+unbiased+centre_unbiased", "shrink_one_axis", "baseline", "shrink_levels+root_shrink_one_point",
-    "centre_unbiased", "unbiased+centre_unbiased"])
+    "baseline", "shrink_levels", "no_sizing", "shrink_levels+keep_edges", "shrink_levels+k16",
+    "shrink_levels+unbiased", "shrink_levels+unbiased+k16", "shrink_levels+unbiased+keep_edges",
+    "shrink_levels+unbiased+keep_edges+k16", "grow_all", "no_shrink", "shrink_levels+root_no_sizing",
+    "shrink_levels+root_no_shrink", "shrink_levels+root_grow_all", "shrink_levels+unbiased+root_no_shrink",
+    "shrink_levels+centre_unbiased", "shrink_levels+unbiased+centre_unbiased", "shrink_one_axis",
+    "shrink_levels+root_shrink_one_point", "centre_unbiased", "unbiased+centre_unbiased"])
 
 # CI smoke check: mixed modulations, one set at high SNR and one where the 256-QAM stream often errs
 SMOKE_MODULATION = [QAM16, QAM64, QPSK, QAM256]
