@@ -39,6 +39,9 @@ module dh_child_gen
   localparam int unsigned PedLatency = ClusterLatency + 3;
   localparam int unsigned PipeLatency = EstimateLatency + PedLatency;
   localparam int unsigned RankDepth = PipeLatency;
+  // Cycles from the box to the distance pipeline's children
+  localparam int unsigned DropDepth = PedLatency - ClusterLatency;
+  localparam int unsigned SideLevels = 4;
 
   if (LATENCY != PipeLatency) begin : gen_latency_mismatch
     $error("dh_child_gen: LATENCY must be %0d", PipeLatency);
@@ -69,6 +72,10 @@ module dh_child_gen
   logic box_valid;
   logic [1:0][LevelW-1:0] box_lo;
   logic [1:0][WidthW-1:0] box_width;
+  logic box_drop;
+  logic [1:0][WidthW-2:0] box_drop_offset;
+  logic [N_CHILD-1:0] drop_slot;
+  logic [DropDepth-1:0][N_CHILD-1:0] drop_slot_q;
   logic ped_valid;
   logic [N_CHILD-1:0] child_valid;
   logic [N_CHILD-1:0][MET_W-1:0] child_metric;
@@ -121,18 +128,20 @@ module dh_child_gen
       .LEVEL_W(LevelW),
       .WIDTH_W(WidthW)
   ) u_cluster (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .valid_i     (estimate_valid),
-      .e_i         (estimate),
-      .modulation_i(mod_q[EstimateLatency-1]),
-      .tb_i        (tb_q[EstimateLatency-1]),
-      .t1_i        (t1_q[EstimateLatency-1]),
-      .t2_i        (t2_q[EstimateLatency-1]),
-      .gain_i      (gain_q[EstimateLatency-1]),
-      .valid_o     (box_valid),
-      .box_lo_o    (box_lo),
-      .box_width_o (box_width)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (estimate_valid),
+      .e_i          (estimate),
+      .modulation_i (mod_q[EstimateLatency-1]),
+      .tb_i         (tb_q[EstimateLatency-1]),
+      .t1_i         (t1_q[EstimateLatency-1]),
+      .t2_i         (t2_q[EstimateLatency-1]),
+      .gain_i       (gain_q[EstimateLatency-1]),
+      .valid_o      (box_valid),
+      .box_lo_o     (box_lo),
+      .box_width_o  (box_width),
+      .drop_o       (box_drop),
+      .drop_offset_o(box_drop_offset)
   );
 
   // Distances and metrics
@@ -158,14 +167,34 @@ module dh_child_gen
       .sym_o           (child_sym)
   );
 
-  assign out_valid_o           = ped_valid;
-  assign out_children_o.rank   = rank_pipe_q[RankDepth-1];
-  assign out_children_o.valid  = child_valid;
-  assign out_children_o.metric = child_metric;
-  assign out_children_o.sym    = child_sym;
+  // Dropped corner of a shrunk box, in step with the children
+  always_comb begin
+    for (int slot = 0; slot < N_CHILD; slot++) begin
+      drop_slot[slot] = box_drop && slot % SideLevels == int'(box_drop_offset[0]) &&
+          slot / SideLevels == int'(box_drop_offset[1]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    drop_slot_q <= {drop_slot_q[DropDepth-2:0], drop_slot};
+  end
+
+  // The distance pipeline knows only the box's rectangle, so the dropped slot is cleared here
+  always_comb begin
+    out_children_o.rank = rank_pipe_q[RankDepth-1];
+    for (int slot = 0; slot < N_CHILD; slot++) begin
+      out_children_o.valid[slot]  = child_valid[slot] && !drop_slot_q[DropDepth-1][slot];
+      out_children_o.metric[slot] = drop_slot_q[DropDepth-1][slot] ? '0 : child_metric[slot];
+      out_children_o.sym[slot]    = drop_slot_q[DropDepth-1][slot] ? '0 : child_sym[slot];
+    end
+  end
+
+  assign out_valid_o = ped_valid;
 
   `DH_ASSERT(EstimateInStep_A, estimate_valid == side_valid_q[EstimateLatency-1])
   `DH_ASSERT(ChildCount_A, out_valid_o |-> $countones(out_children_o.valid) <= int'(N_CAND))
+  `DH_ASSERT(DropOnlyValidChild_A,
+             out_valid_o |-> (drop_slot_q[DropDepth-1] & ~child_valid) == '0 || child_valid == '0)
   `DH_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)
   `DH_ASSERT_KNOWN(InValidKnown_A, in_valid_i)
 

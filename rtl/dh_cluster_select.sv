@@ -2,8 +2,8 @@
 //
 // We slice the estimate on each axis, form the two overlapped 2-level windows around the decision and
 // drop the clusters whose edge ratio falls below the EDGE threshold (falling back to the best window per
-// axis when all four go). The box spanned by the kept clusters is then grown or shrunk by one level per
-// axis according to the layer gain. The ratio test is cross-multiplied with Booth rows and carry-save
+// axis when all four go). The box spanned by the kept clusters then grows by one level per axis on a weak
+// layer, or drops the corner point farthest from the estimate on a strong one. The ratio test is cross-multiplied with Booth rows and carry-save
 // sums, one multiply in two stages, so it takes four stages and one compare. The sized box of every
 // possible set of kept windows is ready beside the compare, and the last stage only selects one.
 `include "dh_assert.svh"
@@ -28,7 +28,9 @@ module dh_cluster_select
     input  logic       [GAIN_W-1:0]              gain_i,
     output logic                                 valid_o,
     output logic       [       1:0][LEVEL_W-1:0] box_lo_o,
-    output logic       [       1:0][WIDTH_W-1:0] box_width_o
+    output logic       [       1:0][WIDTH_W-1:0] box_width_o,
+    output logic                                 drop_o,
+    output logic       [       1:0][WIDTH_W-2:0] drop_offset_o
 );
 
   // Pipeline stages from valid_i to valid_o
@@ -73,6 +75,7 @@ module dh_cluster_select
   typedef logic [LEVEL_W-1:0] level_t;
   typedef logic [LEVEL_W:0] count_t;
   typedef logic [WIDTH_W-1:0] width_t;
+  typedef logic [WIDTH_W-2:0] offset_t;
   typedef logic [MinW-1:0] min_t;
   typedef logic [MaxW-1:0] max_t;
   typedef logic [ThrProdW-1:0] thr_t;
@@ -89,7 +92,6 @@ module dh_cluster_select
   typedef struct packed {
     level_t lo;
     level_t lo_down;
-    level_t lo_up;
     width_t width;
     logic   near_high;
     logic   grow_high;
@@ -97,9 +99,12 @@ module dh_cluster_select
     logic   wide;
   } extent_t;
 
+  // A dropped corner sits at offset 0 or width - 1 on each axis
   typedef struct packed {
-    level_t [NumAxes-1:0] lo;
-    width_t [NumAxes-1:0] width;
+    level_t [NumAxes-1:0]  lo;
+    width_t [NumAxes-1:0]  width;
+    logic                  drop;
+    offset_t [NumAxes-1:0] drop_offset;
   } box_t;
 
   logic [Latency-1:0] valid_q;
@@ -450,7 +455,6 @@ module dh_cluster_select
     extent.lo = kept_window[0] ? start[0] : start[1];
     hi = (kept_window[1] ? start[1] : start[0]) + level_t'(1);
     extent.lo_down = extent.lo - level_t'(1);
-    extent.lo_up = extent.lo + level_t'(1);
     extent.width = width_t'(hi - extent.lo) + width_t'(1);
     // At or above the box centre: es >= (lo + hi - (M - 1)) 256
     extent.near_high = coarse >=
@@ -507,7 +511,9 @@ module dh_cluster_select
     width_t width_q;
     box_t   box;
 
-    box.lo  = {extent[1].lo, extent[0].lo};
+    box.lo = {extent[1].lo, extent[0].lo};
+    box.drop = 1'b0;
+    box.drop_offset = '0;
     width_i = extent[0].width;
     width_q = extent[1].width;
 
@@ -527,17 +533,12 @@ module dh_cluster_select
         width_q = width_q + width_t'(1);
       end
     end else if (shrink) begin
-      if (extent[0].wide) begin
-        if (extent[0].near_high) begin
-          box.lo[0] = extent[0].lo_up;
+      // The unsized box is 2 or 3 levels wide, so it holds more than 4 points when one axis is wide
+      box.drop = extent[0].wide || extent[1].wide;
+      for (int axis = 0; axis < NumAxes; axis++) begin
+        if (!extent[axis].near_high) begin
+          box.drop_offset[axis] = offset_t'(extent[axis].width - width_t'(1));
         end
-        width_i = width_i - width_t'(1);
-      end
-      if (extent[1].wide) begin
-        if (extent[1].near_high) begin
-          box.lo[1] = extent[1].lo_up;
-        end
-        width_q = width_q - width_t'(1);
       end
     end
 
@@ -588,9 +589,11 @@ module dh_cluster_select
     box_q <= box_d;
   end
 
-  assign valid_o     = valid_q[Latency-1];
-  assign box_lo_o    = box_q.lo;
-  assign box_width_o = box_q.width;
+  assign valid_o       = valid_q[Latency-1];
+  assign box_lo_o      = box_q.lo;
+  assign box_width_o   = box_q.width;
+  assign drop_o        = box_q.drop;
+  assign drop_offset_o = box_q.drop_offset;
 
   // Distances stay in their ranges
   for (genvar axis = 0; axis < NumAxes; axis++) begin : gen_check
@@ -621,6 +624,9 @@ module dh_cluster_select
     end
   end
   `DH_ASSERT(OneKeptSet_A, valid_q[Latency-2] |-> box_d != '0)
-  `DH_ASSERT_KNOWN(BoxKnown_A, valid_o ? {box_lo_o, box_width_o} : '0)
+  `DH_ASSERT(
+      DropCorner_A,
+      valid_o && drop_o |-> 32'(box_width_o[0]) * 32'(box_width_o[1]) > 32'(4) && (drop_offset_o[0] == '0 || width_t'(drop_offset_o[0]) == box_width_o[0] - width_t'(1)) && (drop_offset_o[1] == '0 || width_t'(drop_offset_o[1]) == box_width_o[1] - width_t'(1)))
+  `DH_ASSERT_KNOWN(BoxKnown_A, valid_o ? {box_lo_o, box_width_o, drop_o, drop_offset_o} : '0)
 
 endmodule

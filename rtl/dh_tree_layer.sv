@@ -325,11 +325,24 @@ module dh_tree_layer
     assign corner_rd = '0;
   end
 
+  // A shrunk box may drop slot 0, whose symbol is then zero; slot 1 is valid in that case
+  function automatic dh_sym_t box_corner(input logic first_valid, input dh_sym_t first,
+                                         input dh_sym_t second);
+    dh_sym_t corner;
+    corner = first;
+    if (!first_valid) begin
+      corner.re = second.re - SYM_W'(2);
+      corner.im = second.im;
+    end
+    return corner;
+  endfunction
+
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < Lanes; l++) begin
       for (int r = 0; r < Survivors; r++) begin
         if (child_valid[l] && int'(children[l].rank) == r) begin
-          corner_q[corner_wr][r] <= children[l].sym[0];
+          corner_q[corner_wr][r] <=
+              box_corner(children[l].valid[0], children[l].sym[0], children[l].sym[1]);
         end
       end
     end
@@ -433,11 +446,13 @@ module dh_tree_layer
   function automatic logic corner_consistent(input logic [N_CHILD-1:0] valid,
                                              input dh_sym_t [N_CHILD-1:0] sym);
     logic ok;
+    dh_sym_t corner;
     ok = 1'b1;
+    corner = box_corner(valid[0], sym[0], sym[1]);
     for (int s = 0; s < N_CHILD; s++) begin
       if (valid[s]) begin
-        if (sym[s].re != sym[0].re + SYM_W'(2 * (s % 4))) ok = 1'b0;
-        if (sym[s].im != sym[0].im + SYM_W'(2 * (s / 4))) ok = 1'b0;
+        if (sym[s].re != corner.re + SYM_W'(2 * (s % 4))) ok = 1'b0;
+        if (sym[s].im != corner.im + SYM_W'(2 * (s / 4))) ok = 1'b0;
       end
     end
     return ok;

@@ -145,13 +145,14 @@ module tb_child_gen;
     if (test_name == "saturation" && board.saturations_seen == 0) begin
       board.report(-1, "no metric saturated");
     end
-    if (test_name == "gain" && (board.grown_seen == 0 || board.shrunk_seen == 0)) begin
-      board.report(-1, "gain classes did not both grow and shrink");
+    if (test_name == "gain" && (board.grown_seen == 0 || board.dropped_seen == 0)) begin
+      board.report(-1, "gain classes did not both grow and drop a corner");
     end
 
-    $display("%s: %0d outputs, %0d fallbacks, %0d saturated metrics, %0d grown, %0d 2x2 boxes",
-             test_name, board.outputs_seen, fallbacks_seen, board.saturations_seen,
-             board.grown_seen, board.shrunk_seen);
+    $display(
+        "%s: %0d outputs, %0d fallbacks, %0d saturated metrics, %0d grown, %0d dropped corners",
+        test_name, board.outputs_seen, fallbacks_seen, board.saturations_seen, board.grown_seen,
+        board.dropped_seen);
     if (board.errors == 0 && board.checks > 0) begin
       $display("TEST PASSED (%0d checks)", board.checks);
     end else begin

@@ -234,7 +234,7 @@ package tb_child_gen_pkg;
     int unsigned outputs_seen;
     int unsigned saturations_seen;
     int unsigned grown_seen;
-    int unsigned shrunk_seen;
+    int unsigned dropped_seen;
     expect_t expect_q[N_ANT][$];
 
     function new(input string name);
@@ -244,7 +244,7 @@ package tb_child_gen_pkg;
       outputs_seen = 0;
       saturations_seen = 0;
       grown_seen = 0;
-      shrunk_seen = 0;
+      dropped_seen = 0;
     endfunction
 
     // Ask the model for the children of one survivor at every layer
@@ -273,7 +273,12 @@ package tb_child_gen_pkg;
       int width_i;
       int width_q;
       int levels;
+      int missing;
+      int corner_re;
+      int corner_im;
+      bit corner_set;
       levels = levels_of(exp.modulation);
+      corner_set = 0;
 
       checks++;
       if (got.rank != exp.children.rank) begin
@@ -295,11 +300,14 @@ package tb_child_gen_pkg;
         return;
       end
 
-      // Rectangle of 2 to 4 levels per axis, within the cap
+      // Rectangle of 2 to 4 levels per axis, within the cap, less at most one corner when it holds
+      // more than 4 points
       width_i = 0;
       width_q = 0;
-      for (int io = 0; io < SideLevels; io++) if (got.valid[io]) width_i = io + 1;
-      for (int qo = 0; qo < SideLevels; qo++) if (got.valid[SideLevels*qo]) width_q = qo + 1;
+      for (int slot = 0; slot < N_CHILD; slot++) begin
+        if (got.valid[slot] && slot % SideLevels + 1 > width_i) width_i = slot % SideLevels + 1;
+        if (got.valid[slot] && slot / SideLevels + 1 > width_q) width_q = slot / SideLevels + 1;
+      end
       checks++;
       if (width_i < 2 || width_q < 2 || width_i * width_q > MaxCap) begin
         report(layer, $sformatf(
@@ -311,15 +319,30 @@ package tb_child_gen_pkg;
       if (levels == 2 && width_i * width_q != 4) begin
         report(layer, "QPSK box grown");
       end
+      missing = 0;
       for (int slot = 0; slot < N_CHILD; slot++) begin
         int io;
         int qo;
         io = slot % SideLevels;
         qo = slot / SideLevels;
         checks++;
-        if (got.valid[slot] != (io < width_i && qo < width_q)) begin
+        if (got.valid[slot] && !(io < width_i && qo < width_q)) begin
           report(layer, $sformatf("valid mask %h not a rectangle", got.valid));
         end
+        if (!got.valid[slot] && io < width_i && qo < width_q) begin
+          missing++;
+          if (!((io == 0 || io == width_i - 1) && (qo == 0 || qo == width_q - 1))) begin
+            report(layer, $sformatf("valid mask %h misses slot %0d, not a corner", got.valid, slot
+                   ));
+          end
+        end
+      end
+      checks++;
+      if (missing > 1 || (missing == 1 && width_i * width_q <= 4)) begin
+        report(
+            layer, $sformatf(
+            "valid mask %h misses %0d points of a %0dx%0d box", got.valid, missing, width_i, width_q
+            ));
       end
 
       // Consecutive points inside the constellation, every one distinct
@@ -335,10 +358,15 @@ package tb_child_gen_pkg;
             report(layer, $sformatf(
                    "slot %0d symbol (%0d, %0d) outside the constellation", slot, re, im));
           end
-          if (slot % SideLevels > 0 && re != int'(got.sym[slot-1].re) + 2) begin
+          if (!corner_set) begin
+            corner_re  = re - 2 * (slot % SideLevels);
+            corner_im  = im - 2 * (slot / SideLevels);
+            corner_set = 1;
+          end
+          if (re != corner_re + 2 * (slot % SideLevels)) begin
             report(layer, $sformatf("slot %0d I level not consecutive", slot));
           end
-          if (slot >= SideLevels && im != int'(got.sym[slot-SideLevels].im) + 2) begin
+          if (im != corner_im + 2 * (slot / SideLevels)) begin
             report(layer, $sformatf("slot %0d Q level not consecutive", slot));
           end
           for (int other = 0; other < slot; other++) begin
@@ -353,7 +381,7 @@ package tb_child_gen_pkg;
         end
       end
       if (width_i * width_q > 4 && levels > 2) grown_seen++;
-      if (width_i == 2 && width_q == 2) shrunk_seen++;
+      if (missing == 1) dropped_seen++;
     endfunction
 
     function void report(input int layer, input string message);
