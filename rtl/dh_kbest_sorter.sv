@@ -285,7 +285,8 @@ module dh_kbest_sorter
                    in_valid_i, in_valid_i && in_first_i, in_valid_i && in_last_i})
   `DH_ASSERT_KNOWN(OutputValidKnown, out_valid_o)
   `DH_ASSERT(OutputInKeyOrder, out_valid_o |-> list_ok(out_keys_o))
-  `DH_ASSERT(SlotCopiesAgree, out_slot_q == {SLOT_COPIES{out_slot_q[0]}})
+  // The copies are unknown until the first vector leaves, so only a delivered slot is compared
+  `DH_ASSERT(SlotCopiesAgree, out_valid_o |-> out_slot_q == {SLOT_COPIES{out_slot_q[0]}})
   `DH_COVER(ShortList, out_valid_o && !out_keys_o[K_MAX-1].valid)
 
 endmodule
