@@ -288,12 +288,17 @@ module dh_tree_layer
   // ---------------------------------------------------------------------------------------------
   // Partial sorter
 
-  logic                 sorted_valid;
-  logic    [SLOT_W-1:0] sorted_slot;
-  dh_key_t [ K_MAX-1:0] sorted_keys;
+  // The sorter gives a copy of the slot to each survivor rank, whose stored corner and parents it selects.
+  // Past rank 0 a copy feeds only the read selects, which take its low bits.
+  logic                                sorted_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [Survivors-1:0][SLOT_W-1:0] sorted_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  dh_key_t [    K_MAX-1:0]             sorted_keys;
 
   dh_kbest_sorter #(
-      .ROOT(Root)
+      .ROOT       (Root),
+      .SLOT_COPIES(Survivors)
   ) u_sorter (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -315,14 +320,23 @@ module dh_tree_layer
   dh_sym_t [CornerDepth-1:0][Survivors-1:0] corner_q;
   logic    [CornerDepth-1:0][   SLOT_W-1:0] corner_slot_q;
   logic    [    CornerW-1:0]                corner_wr;
-  logic    [    CornerW-1:0]                corner_rd;
+  logic    [  Survivors-1:0][  CornerW-1:0] corner_rd;
+  dh_sym_t [  Survivors-1:0]                corner_read;
 
   if (CornerDepth > 1) begin : g_corner_index
     assign corner_wr = head.slot[CornerW-1:0];
-    assign corner_rd = sorted_slot[CornerW-1:0];
+    for (genvar r = 0; r < Survivors; r++) begin : g_corner_rd
+      assign corner_rd[r] = sorted_slot[r][CornerW-1:0];
+    end
   end else begin : g_corner_single
     assign corner_wr = '0;
     assign corner_rd = '0;
+  end
+
+  always_comb begin
+    for (int r = 0; r < Survivors; r++) begin
+      corner_read[r] = corner_q[corner_rd[r]][r];
+    end
   end
 
   // A shrunk box may drop slot 0, whose symbol is then zero; slot 1 is valid in that case
@@ -358,10 +372,12 @@ module dh_tree_layer
     dh_sym_t [ParentDepth-1:0][Survivors-1:0][Decided-1:0] parent_q;
     logic    [ParentDepth-1:0][   SLOT_W-1:0]              parent_slot_q;
     logic    [    ParentW-1:0]                             parent_wr;
-    logic    [    ParentW-1:0]                             parent_rd;
+    logic    [  Survivors-1:0][  ParentW-1:0]              parent_rd;
 
     assign parent_wr = list_slot_i[ParentW-1:0];
-    assign parent_rd = sorted_slot[ParentW-1:0];
+    for (genvar r = 0; r < Survivors; r++) begin : g_parent_rd
+      assign parent_rd[r] = sorted_slot[r][ParentW-1:0];
+    end
 
     always_ff @(posedge clk_i) begin
       if (list_valid_i) begin
@@ -373,19 +389,19 @@ module dh_tree_layer
     end
 
     always_comb begin
-      list_d = gather(sorted_keys, corner_q[corner_rd]);
+      list_d = gather(sorted_keys, corner_read);
       for (int m = 0; m < K_MAX; m++) begin
         for (int r = 0; r < Survivors; r++) begin
           if (sorted_keys[m].valid && int'(sorted_keys[m].index[INDEX_W-1-:RANK_W]) == r) begin
-            list_d[m].sym[N_ANT-1:LAYER+1] = parent_q[parent_rd][r];
+            list_d[m].sym[N_ANT-1:LAYER+1] = parent_q[parent_rd[r]][r];
           end
         end
       end
     end
 
-    `DH_ASSERT(ParentsStillStored, sorted_valid |-> parent_slot_q[parent_rd] == sorted_slot)
+    `DH_ASSERT(ParentsStillStored, sorted_valid |-> parent_slot_q[parent_rd[0]] == sorted_slot[0])
   end else begin : g_root_paths
-    assign list_d = gather(sorted_keys, corner_q[corner_rd]);
+    assign list_d = gather(sorted_keys, corner_read);
   end
 
   // Path of each key: metric and this layer's symbol, other symbols zero
@@ -430,7 +446,7 @@ module dh_tree_layer
 
   always_ff @(posedge clk_i) begin
     if (sorted_valid) begin
-      list_slot_q <= sorted_slot;
+      list_slot_q <= sorted_slot[0];
       list_q      <= list_d;
     end
   end
@@ -481,7 +497,7 @@ module dh_tree_layer
                                     children[0].valid, children[0].sym))
   `DH_ASSERT(ChildrenFromBoxCornerLast, lane_survivor[Lanes-1] |-> corner_consistent(
                                         children[Lanes-1].valid, children[Lanes-1].sym))
-  `DH_ASSERT(ChildrenStillStored, sorted_valid |-> corner_slot_q[corner_rd] == sorted_slot)
+  `DH_ASSERT(ChildrenStillStored, sorted_valid |-> corner_slot_q[corner_rd[0]] == sorted_slot[0])
   `DH_ASSERT(OutputListInOrder, list_valid_o |-> list_ok(list_o))
   `DH_COVER(ShortOutputList, list_valid_o && !list_o[K_MAX-1].valid)
 
