@@ -117,15 +117,18 @@ the reference, because all columns share the divisor m.
 root's gain is therefore at least 1.0 (4096) for any nonzero H.
 
 **Gram matrix.** With a_i the column perm[i] of H, g_ij = sum over r of conj(a_i[r]) a_j[r] for i <= j, LSB
-2^-24, and nvar 2^10 is added to every g_ii. This is the Gram matrix of the MMSE-augmented channel
-[H P; sigma I].
+2^-24. The noise term ld = max(nvar 2^10, DIAG_LOAD), with DIAG_LOAD = 2^16 (2^-8), is added to every g_ii.
+This is the Gram matrix of the MMSE-augmented channel [H P; sigma I], with the scaled sigma^2 held at 2^-8
+or above (see the accuracy notes below).
 
 **Cholesky and Q.** For i = 0 .. N_ANT-1 in order:
 
 1. d_i = g_ii - sum over k < i of (r_ki.re^2 + r_ki.im^2), where r_ki are the stored ``r_off`` values.
 2. The floor applies when d_i < FLOOR2 = 2^14 (2^-10, so R_FLOOR = 2^-5). Then dd_i = FLOOR2, otherwise
    dd_i = d_i.
-3. ``r_diag[i]`` = usat(isqrt(dd_i), 18), LSB 2^-12.
+3. ``r_diag[i]`` is the square root of dd_i rounded up, LSB 2^-12: isqrt(dd_i), plus one when
+   isqrt(dd_i)^2 < dd_i. It fits ``RD_W`` bits (17 when ``N_ANT`` <= 4, 18 otherwise) without saturation,
+   because dd_i <= 2 N_ANT 2^30 + 2^26.
 4. ``inv_r[i]`` = usat(floor(2^28 / r_diag[i]), 22), LSB 2^-16.
 5. For every j > i: num_ij = g_ij - sum over k < i of conj(r_ki) r_kj, and ``r_off(i,j)`` =
    sat(rnd(num_ij inv_r[i], 28), 20), LSB 2^-12. When the floor applied, r_off(i,j) is zero instead.
@@ -138,17 +141,35 @@ The record stores ``qh[i][r]`` = conj(q_i[r]), with the negated imaginary part s
 **Noise.** ``inv_nvar`` = 2^23 - 1 when nvar = 0, otherwise usat(floor(2^22 / nvar), 23), LSB 2^-8.
 
 The record holds ``perm``, ``qh``, ``r_diag``, ``inv_r``, ``r_off``, ``gain``, ``nvar``, ``inv_nvar`` and
-``bexp``. ``r_diag``, ``inv_r`` and ``r_off`` belong to the scaled channel, so the tone's R is 2^-bexp times
-the stored one, and its R^H R reproduces H^H H + sigma^2 I to within the rounding of the stored R, relative
-to its largest element.
+``bexp``, 1,023 bits in the 4x4 build (323 in 2x2, 3,683 in 8x8). ``r_diag``, ``inv_r`` and ``r_off`` belong
+to the scaled channel, so the tone's R is 2^-bexp times the stored one, and its R^H R reproduces
+H^H H + sigma^2 I relative to its largest element, to within the rounding of the stored R and the load.
+
+**Accuracy notes.** A nearly dependent column is the hard case. When column i differs from an earlier
+column k by a few LSBs (before the block exponent), its true d_i is small, while the rounding of each stored
+r_off to its LSB moves the computed d_i by up to about r_kk LSBs of 2^-24, which is 2^-14 to 2^-17 of the
+largest element. Without the two rules below, the computed d_i can come out far below its true value, the
+row then divides by too small an r_ii, and a later column subtracts more than its own energy and lands on
+the floor with an error of many times the largest element. The rules are:
+
+- The load keeps every exact pivot at 2^16 or more, above the rounding noise of the earlier rows. It only
+  acts when nvar 2^10 < 2^16. The scaled nvar is then below 2^6, so the block exponent was set by H, the
+  largest component is at least 2^14 and the largest element at least 2^28, and the load adds at most
+  2^-12 of it to the diagonal. A tone whose noise decides the exponent has nvar 2^10 >= 2^24 and is not
+  loaded.
+- The square root is rounded up, so r_kk^2 >= d_k and the quotient num_kj / r_kk never takes more of a later
+  pivot than the exact factor would. The truncated ``inv_r`` works the same way: it only shrinks the r_off
+  of its row, and keeps 11 to 13 significant bits when the exponent brings r_diag near the top of its
+  range, which costs at most 2^-11 of the largest element in the off-diagonal terms of R^H R.
+
 A zero column, two equal columns or zero noise therefore give a finite R and finite reciprocals. The stored
 diagonal is real and at least R_FLOOR = 2^-5, so the floor of the tone's own R is 2^-(5 + bexp), relative to
-the tone's largest element like the rest of the arithmetic. A floored row keeps no r_off, because its num_ij
-are the rounding residue of a column that the earlier columns already span, and 1/R_FLOOR would amplify
-them. The one tone whose R^H R cannot meet a bound relative to its largest element is H = 0 with nvar = 0,
-where that element is zero and R is the floor alone. Note that ``inv_r`` keeps only 11 to 13 significant bits
-when the exponent brings r_diag near the top of its range, so a nearly rank-deficient tone with zero noise
-can lose its small pivot to that rounding.
+the tone's largest element like the rest of the arithmetic. With the load, the floor is a guard for the
+rounding alone and applies only when that rounding takes more than 2^16 - 2^14 from a pivot. A floored row
+keeps no r_off, because its num_ij are the rounding residue of a column that the earlier columns already
+span, and 1/R_FLOOR would amplify them. The one tone whose R^H R cannot meet a bound relative to its
+largest element is H = 0 with nvar = 0, where that element is zero and R is the load alone (``r_diag`` =
+256, 2^-4).
 
 We use the Cholesky factor of the augmented Gram matrix and form Q1 by forward substitution, rather than
 Gram-Schmidt on the 2N x N augmented matrix, because R^H R then reproduces H^H H + sigma^2 I up to the
@@ -211,6 +232,13 @@ Layers are processed from ``N_ANT``-1 (the root) down to 0. Each layer takes a l
 entries and produces one. The root's input list has one valid entry at position 0 with metric 0 and no
 symbols. A survivor's rank is its position in its list. Symbols are kept in grid units.
 
+**Relative metrics.** A layer first subtracts the metric of position 0 of its input list, m0, from the
+metric of every entry, and the parent metric used below is metric - m0. Input lists are in key order with
+position 0 valid, so m0 is the smallest metric of the list and every parent metric of a valid entry is
+at least 0. Only differences of metrics within a layer are ever compared, so the subtraction leaves every
+selection unchanged, and it keeps every metric within the bound given under Metric range, whatever the
+number of layers. At the root the parent metric is 0.
+
 **Per-survivor estimate.** For survivor p with symbols s_j of the layers above (j > i):
 
   acc = (ztg << 4) - sum over j > i of rhog[j-i-1] s_j, and e = sat(rnd(acc, 4), 24), LSB 2^-8.
@@ -222,11 +250,8 @@ the two layers' grid factors. At the root, e = ``ztg``.
 es = e clamped to [-(M+1) 256, (M+1) 256], and k0 = clamp((es + 256 M) >> 9, 0, M-1) with an arithmetic
 shift. An estimate exactly on a decision boundary goes to the higher level. The clamp lies one level spacing
 beyond the outer levels, so it keeps the order of every level's distance on each axis, and the PED uses es
-too. Without it an estimate far outside the constellation (a saturated y over a channel of ordinary gain)
-saturates every child's metric, and the sorter would then order the children by index alone. The clamp
-bounds each axis's distance but not the weight, and the nearest child of a far estimate still costs up to
-2 r_ii^2 / a^2 per layer. Over ``N_ANT`` layers the path reaches ``MET_MAX`` once r_ii^2 / a^2 is 8 / ``N_ANT``
-or more, that is r_ii of 2.0 for QPSK and 4.5 for 16-QAM in the 4x4 build, and the order is then lost.
+too. Without it the distance of an estimate far outside the constellation (a saturated y over a channel of
+ordinary gain) would be bounded only by the 24-bit format of e, and so would the metrics.
 
 **Overlapped windows.** On each axis the two 2-level windows containing k0 start at a_lo = min(max(k0-1, 0),
 M-2) and a_hi = min(k0, M-2), so they shift inward at the constellation edge (for QPSK both are {0, 1}).
@@ -248,24 +273,29 @@ axes take this from the box before sizing.
 - If g < t1 (grow): first the I axis, if w_I < M and (w_I + 1) w_Q <= ``N_CAND``, grows by one level, at
   the high side if (near high and b_hi < M - 1) or b_lo = 0, otherwise at the low side. Then the Q axis
   likewise, if w_Q < M and w_I (w_Q + 1) <= ``N_CAND`` with the new w_I.
-- Otherwise, if g > t2 (shrink): each axis with w > 2 drops one level, b_lo if near high, b_hi otherwise.
+- Otherwise, if g > t2 (shrink) and the box holds more than 4 points (w_I w_Q > 4): the box keeps its
+  bounds and drops one point, the corner farthest from the estimate. On each axis the dropped corner sits
+  at b_lo if near high, b_hi otherwise, so its offsets are dI = 0 or w_I - 1 and dQ = 0 or w_Q - 1.
 
-An estimate exactly at the box centre counts as near high, so it grows at the high side and shrinks at the
-low side. The box always lies inside the constellation, never repeats a point and holds 4 to 16 points.
+An estimate exactly at the box centre counts as near high, so it grows at the high side and drops the low
+corner. The box always lies inside the constellation, never repeats a point and holds 4 to 16 points.
+Dropping a single point rather than a level on each axis keeps the strong layers' candidates: the root's gain
+exceeds t2 on most tones, and a level dropped on both axes there left 4 root paths for a list of 12, which
+cost about 0.5 dB against exhaustive ML in 16-QAM (``make accuracy-ablation``).
 
-**Children.** Child slot s = 4 qo + io for io, qo in 0 .. 3 is valid when io < w_I and qo < w_Q, and its
-symbol is (v(b_lo,I + io), v(b_lo,Q + qo)).
+**Children.** Child slot s = 4 qo + io for io, qo in 0 .. 3 is valid when io < w_I and qo < w_Q, and
+(io, qo) is not the dropped corner (dI, dQ) of a shrunk box. Its symbol is (v(b_lo,I + io), v(b_lo,Q + qo)).
 
 **Partial Euclidean distance.** For a valid child c:
 
-  dI = es.re - 256 c.re, dQ = es.im - 256 c.im (LSB 2^-8, at most 2M 256 in magnitude),
+  dI = es.re - 256 c.re, dQ = es.im - 256 c.im (LSB 2^-8),
   pI = rnd(weight rnd(dI^2, 10), 8), pQ = rnd(weight rnd(dQ^2, 10), 8) (LSB 2^-14),
   ped = pI + pQ, metric = min(MET_MAX, parent metric + ped).
 
-``MET_MAX`` is 2^20 - 1. Metrics are in the units of |y|^2 with LSB 2^-14. The weight is applied to each
-axis's square on its own, so a survivor needs one product per level of the box on each axis (at most 4 + 4)
-instead of one per child. Because the metric saturates at ``MET_MAX``, an implementation may saturate pI and
-pQ at 2^20 or more before the sum without changing the result.
+``MET_MAX`` is 2^28 - 1 (``MET_W`` = 28). Metrics are in the units of |y|^2 with LSB 2^-14. The weight is
+applied to each axis's square on its own, so a survivor needs one product per level of the box on each axis
+(at most 4 + 4) instead of one per child. Because the metric saturates at ``MET_MAX``, an implementation may
+saturate pI and pQ at 2^28 or more before the sum without changing the result.
 
 **Selection.** Every valid child of every valid survivor is a candidate with the key (metric, index),
 index = 16 rank + slot. Keys are unique. Let K = min(k register, ``K_MAX``) and C the number of
@@ -275,6 +305,52 @@ symbol, followed by invalid entries. The fields of invalid entries are not speci
 
 Every list therefore holds min(K, C) distinct valid paths in key order, followed only by invalid entries.
 The root has at least 4 candidates, so every list holds at least one path.
+
+**Metric range.** The box lies within two levels of k0 and es lies within 512 of k0's grid value, so dI
+and dQ are at most 1536 in magnitude (rnd(dI^2, 10) at most 2304), and at most 1024 for QPSK (rnd(dI^2, 10) at most
+1024). The weight is r_ii^2 / a^2 in its format, and r_ii^2 is at most the column energy plus the noise term,
+with the root rounded up. For full-scale columns and the largest nvar that is 260.008, 516.008 and 1028.004
+in the 2x2, 4x4 and 8x8 builds. The largest increment P of one layer (both axes, LSB 2^-14) is therefore:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - Largest weight (2x2, 4x4, 8x8)
+     - P in 2x2
+     - P in 4x4
+     - P in 8x8
+   * - QPSK
+     - 8,519,934, 2^24 - 1, 2^24 - 1 (saturated)
+     - 68,159,472
+     - 134,217,720
+     - 134,217,720
+   * - 16-QAM
+     - 1,703,993, 3,381,726, 6,737,152
+     - 30,671,874
+     - 60,871,068
+     - 121,268,736
+   * - 64-QAM
+     - 405,710, 805,167, 1,604,072
+     - 7,302,780
+     - 14,493,006
+     - 28,873,296
+   * - 256-QAM
+     - 100,233, 198,921, 396,296
+     - 1,804,194
+     - 3,580,578
+     - 7,133,328
+
+So P is at most P_MAX = 2^27 - 8 = 134,217,720 in every build, set by the QPSK weight's own limit. The
+best parent has parent metric 0 and at least 4 children, so entries 0 to 3 of every output list are at most
+P_MAX, and so are the next layer's parent metrics of ranks 0 to 3. Entry m of a list (m < K <= 16) is at
+most the largest child of ranks 0 to 3, because those parents have at least m + 1 children, so every
+entry a list keeps is at most 2 P_MAX = 268,435,440, below ``MET_MAX``. A candidate can still saturate
+(its unbounded metric reaches 3 P_MAX = 402,653,160), but only one whose true metric lies above every
+entry the list keeps, so for every input the port formats allow the lists are exactly those of unbounded
+metrics. A later per-layer increment of either sign keeps this property if a constant of the layer is
+added to make it nonnegative, because the constant cancels at the next layer's subtraction, and the bound
+then follows from the increment's range in the same way.
 
 The sorter feeds child slot s of each survivor to subgroup g(s), with g = 0, 8, 1, 9, 2, 10, 3, 11, 4, 12,
 5, 13, 6, 14, 7, 15 for s = 0 .. 15, the interleaved mapping of the reference (Section IV, Algorithm 5).
@@ -294,6 +370,10 @@ The final list (the output of layer 0) gives the LLRs. For an error vector every
    If some valid path has the other bit value, with the smallest cm among those being c, then
    mag = clamp(rnd((c - cm_best) inv_nvar, 21), 1, 31). Otherwise mag is the CLIP register value.
 4. The LLR is +mag when x = 0 and -mag when x = 1, in units of 0.5.
+
+Because every layer subtracts one value from all its parent metrics, the metrics of the final list are the
+paths' full metrics less one constant of the vector. The constant cancels in c - cm_best and in the choice
+of the best path, so the LLRs equal those computed from full metrics.
 
 The magnitude is at least 1, so the sign of every LLR always gives the best path's bit. The hard decision
 of a stream is the best path's symbol, and it equals the bits read from the LLR signs.

@@ -2,7 +2,8 @@
 //
 // A vector's survivor list arrives in one cycle. We read the layer parameters written earlier for its
 // slot, then issue the survivors two a cycle to two child generators (the root's single survivor on one
-// lane). Their children enter the partial sorter as {metric, index} keys with index = 16 rank + slot, and
+// lane), each with the metric of position 0, which the generators subtract so that metrics stay bounded
+// however many layers lie above. Their children enter the partial sorter as {metric, index} keys with index = 16 rank + slot, and
 // the winning keys are turned back into paths: the parent's symbols come from the stored input list and
 // the child's symbol from its survivor's box corner plus the slot offset.
 `include "dh_assert.svh"
@@ -114,6 +115,7 @@ module dh_tree_layer
   logic            [    Lanes-1:0]             lane_valid_q;
   logic            [    Lanes-1:0][RANK_W-1:0] lane_rank_q;
   dh_surv_t        [    Lanes-1:0]             lane_surv_q;
+  logic            [    MET_W-1:0]             lane_base_q;
   logic                                        fetch_done;
 
   assign fetch_done = fetch_q && (fetch_count_q == CountW'(IssueCycles - 1));
@@ -149,6 +151,7 @@ module dh_tree_layer
       param_q <= read_param;
     end
     if (fetch_q) begin
+      lane_base_q <= issue_list_q[0].metric;
       for (int l = 0; l < Lanes; l++) begin
         lane_rank_q[l] <= RANK_W'(Lanes * int'(fetch_count_q) + l);
         lane_surv_q[l] <= '0;
@@ -177,6 +180,7 @@ module dh_tree_layer
         .in_valid_i    (lane_valid_q[l]),
         .in_rank_i     (lane_rank_q[l]),
         .in_surv_i     (lane_surv_q[l]),
+        .in_base_i     (lane_base_q),
         .param_i       (param_q),
         .out_valid_o   (child_valid[l]),
         .out_children_o(children[l])
@@ -284,12 +288,17 @@ module dh_tree_layer
   // ---------------------------------------------------------------------------------------------
   // Partial sorter
 
-  logic                 sorted_valid;
-  logic    [SLOT_W-1:0] sorted_slot;
-  dh_key_t [ K_MAX-1:0] sorted_keys;
+  // The sorter gives a copy of the slot to each survivor rank, whose stored corner and parents it selects.
+  // Past rank 0 a copy feeds only the read selects, which take its low bits.
+  logic                                sorted_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [Survivors-1:0][SLOT_W-1:0] sorted_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  dh_key_t [    K_MAX-1:0]             sorted_keys;
 
   dh_kbest_sorter #(
-      .ROOT(Root)
+      .ROOT       (Root),
+      .SLOT_COPIES(Survivors)
   ) u_sorter (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -311,21 +320,43 @@ module dh_tree_layer
   dh_sym_t [CornerDepth-1:0][Survivors-1:0] corner_q;
   logic    [CornerDepth-1:0][   SLOT_W-1:0] corner_slot_q;
   logic    [    CornerW-1:0]                corner_wr;
-  logic    [    CornerW-1:0]                corner_rd;
+  logic    [  Survivors-1:0][  CornerW-1:0] corner_rd;
+  dh_sym_t [  Survivors-1:0]                corner_read;
 
   if (CornerDepth > 1) begin : g_corner_index
     assign corner_wr = head.slot[CornerW-1:0];
-    assign corner_rd = sorted_slot[CornerW-1:0];
+    for (genvar r = 0; r < Survivors; r++) begin : g_corner_rd
+      assign corner_rd[r] = sorted_slot[r][CornerW-1:0];
+    end
   end else begin : g_corner_single
     assign corner_wr = '0;
     assign corner_rd = '0;
   end
 
+  always_comb begin
+    for (int r = 0; r < Survivors; r++) begin
+      corner_read[r] = corner_q[corner_rd[r]][r];
+    end
+  end
+
+  // A shrunk box may drop slot 0, whose symbol is then zero; slot 1 is valid in that case
+  function automatic dh_sym_t box_corner(input logic first_valid, input dh_sym_t first,
+                                         input dh_sym_t second);
+    dh_sym_t corner;
+    corner = first;
+    if (!first_valid) begin
+      corner.re = second.re - SYM_W'(2);
+      corner.im = second.im;
+    end
+    return corner;
+  endfunction
+
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < Lanes; l++) begin
       for (int r = 0; r < Survivors; r++) begin
         if (child_valid[l] && int'(children[l].rank) == r) begin
-          corner_q[corner_wr][r] <= children[l].sym[0];
+          corner_q[corner_wr][r] <=
+              box_corner(children[l].valid[0], children[l].sym[0], children[l].sym[1]);
         end
       end
     end
@@ -341,10 +372,12 @@ module dh_tree_layer
     dh_sym_t [ParentDepth-1:0][Survivors-1:0][Decided-1:0] parent_q;
     logic    [ParentDepth-1:0][   SLOT_W-1:0]              parent_slot_q;
     logic    [    ParentW-1:0]                             parent_wr;
-    logic    [    ParentW-1:0]                             parent_rd;
+    logic    [  Survivors-1:0][  ParentW-1:0]              parent_rd;
 
     assign parent_wr = list_slot_i[ParentW-1:0];
-    assign parent_rd = sorted_slot[ParentW-1:0];
+    for (genvar r = 0; r < Survivors; r++) begin : g_parent_rd
+      assign parent_rd[r] = sorted_slot[r][ParentW-1:0];
+    end
 
     always_ff @(posedge clk_i) begin
       if (list_valid_i) begin
@@ -356,19 +389,19 @@ module dh_tree_layer
     end
 
     always_comb begin
-      list_d = gather(sorted_keys, corner_q[corner_rd]);
+      list_d = gather(sorted_keys, corner_read);
       for (int m = 0; m < K_MAX; m++) begin
         for (int r = 0; r < Survivors; r++) begin
           if (sorted_keys[m].valid && int'(sorted_keys[m].index[INDEX_W-1-:RANK_W]) == r) begin
-            list_d[m].sym[N_ANT-1:LAYER+1] = parent_q[parent_rd][r];
+            list_d[m].sym[N_ANT-1:LAYER+1] = parent_q[parent_rd[r]][r];
           end
         end
       end
     end
 
-    `DH_ASSERT(ParentsStillStored, sorted_valid |-> parent_slot_q[parent_rd] == sorted_slot)
+    `DH_ASSERT(ParentsStillStored, sorted_valid |-> parent_slot_q[parent_rd[0]] == sorted_slot[0])
   end else begin : g_root_paths
-    assign list_d = gather(sorted_keys, corner_q[corner_rd]);
+    assign list_d = gather(sorted_keys, corner_read);
   end
 
   // Path of each key: metric and this layer's symbol, other symbols zero
@@ -413,7 +446,7 @@ module dh_tree_layer
 
   always_ff @(posedge clk_i) begin
     if (sorted_valid) begin
-      list_slot_q <= sorted_slot;
+      list_slot_q <= sorted_slot[0];
       list_q      <= list_d;
     end
   end
@@ -429,11 +462,13 @@ module dh_tree_layer
   function automatic logic corner_consistent(input logic [N_CHILD-1:0] valid,
                                              input dh_sym_t [N_CHILD-1:0] sym);
     logic ok;
+    dh_sym_t corner;
     ok = 1'b1;
+    corner = box_corner(valid[0], sym[0], sym[1]);
     for (int s = 0; s < N_CHILD; s++) begin
       if (valid[s]) begin
-        if (sym[s].re != sym[0].re + SYM_W'(2 * (s % 4))) ok = 1'b0;
-        if (sym[s].im != sym[0].im + SYM_W'(2 * (s / 4))) ok = 1'b0;
+        if (sym[s].re != corner.re + SYM_W'(2 * (s % 4))) ok = 1'b0;
+        if (sym[s].im != corner.im + SYM_W'(2 * (s / 4))) ok = 1'b0;
       end
     end
     return ok;
@@ -448,6 +483,7 @@ module dh_tree_layer
     return ok;
   endfunction
 
+  `DH_ASSERT(InputListInOrder, list_valid_i |-> list_i[0].valid && list_ok(list_i))
   `DH_ASSERT_KNOWN(ListValidKnown, list_valid_i)
   `DH_ASSERT_KNOWN(ParamValidKnown, param_valid_i)
   `DH_ASSERT(IssueDoneBeforeNextList, list_valid_i |-> !fetch_q || fetch_done)
@@ -461,7 +497,7 @@ module dh_tree_layer
                                     children[0].valid, children[0].sym))
   `DH_ASSERT(ChildrenFromBoxCornerLast, lane_survivor[Lanes-1] |-> corner_consistent(
                                         children[Lanes-1].valid, children[Lanes-1].sym))
-  `DH_ASSERT(ChildrenStillStored, sorted_valid |-> corner_slot_q[corner_rd] == sorted_slot)
+  `DH_ASSERT(ChildrenStillStored, sorted_valid |-> corner_slot_q[corner_rd[0]] == sorted_slot[0])
   `DH_ASSERT(OutputListInOrder, list_valid_o |-> list_ok(list_o))
   `DH_COVER(ShortOutputList, list_valid_o && !list_o[K_MAX-1].valid)
 

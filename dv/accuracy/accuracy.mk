@@ -10,8 +10,10 @@ ACCURACY_CFLAGS = -O2 -std=gnu11 -fPIC -Idv/cmodel $(patsubst +define+%,-D%,$(AC
 ACCURACY_SV = $(shell grep -v '^[+-]' rtl/dh_mimo.f) $(shell grep -v '^-f' dv/accuracy/files.f) rtl/dh_assert.svh
 ACCURACY_C = $(shell cat dv/accuracy/csrc.f)
 ACCURACY_RUN = cd dv/py && $(PYTHON) accuracy.py
+ABLATION_JOBS ?= 3
+ABLATION_ARGS ?=
 
-.PHONY: accuracy-harness accuracy-ser accuracy-ml accuracy-ser-cmodel accuracy-ml-cmodel
+.PHONY: accuracy-harness accuracy-ser accuracy-ml accuracy-ser-cmodel accuracy-ml-cmodel accuracy-ablation
 
 # Harness: the default build with the C model linked in over DPI
 $(ACCURACY_SIM): $(ACCURACY_SV) $(ACCURACY_C) dv/accuracy/files.f dv/accuracy/csrc.f rtl/dh_mimo.f
@@ -49,6 +51,29 @@ accuracy-ser-cmodel: $(ACCURACY_CMODEL)
 accuracy-ml-cmodel: $(ACCURACY_CMODEL)
 	$(ACCURACY_RUN) ml --backend cmodel --binary $(abspath $(ACCURACY_CMODEL)) \
 	  --work $(abspath $(ACCURACY_DIR))/ml_cmodel --jobs $(ACCURACY_JOBS) $(ACCURACY_ARGS)
+
+# R^H R against H^H H on nearly equal column pairs with zero noise, the full count of the cmodel bench's
+# preproc_probe tests (which run the first 2,000 pairs of the same seed)
+PROBE_DIR = $(BUILD)/probe
+PROBE_PAIRS ?= 66667
+PROBE_SEED ?= near_equal_columns
+PROBE_BUILDS ?= 4x4 8x8
+PROBE_C = dv/cmodel/dh_probe_main.c dv/cmodel/dh_probe.c dv/cmodel/dh_model.c
+
+.PHONY: preproc-probe
+
+preproc-probe:
+	@mkdir -p $(PROBE_DIR); failed=""; \
+	for build in $(PROBE_BUILDS); do \
+	  defines=$$(grep '^+define' rtl/build_$$build.f | sed 's/^+define+/-D/'); \
+	  cc -O2 -std=gnu11 -Idv/cmodel $$defines -o $(PROBE_DIR)/probe_$$build $(PROBE_C) -lm || exit 1; \
+	  $(PROBE_DIR)/probe_$$build $(PROBE_SEED) $(PROBE_PAIRS) || failed="$$failed $$build"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "ERROR: preprocessing probe failed on$$failed"; exit 1; fi
+
+# 16-QAM gap to exhaustive ML of the floating-point model with search changes (dv/accuracy/results.rst)
+accuracy-ablation:
+	$(ACCURACY_RUN) ablation --work $(abspath $(ACCURACY_DIR))/ablation --jobs $(ABLATION_JOBS) $(ABLATION_ARGS)
 
 # Channel estimator accuracy on the bit-exact estimator and detector models, outside CI
 EST_ACCURACY_LIB = $(ACCURACY_DIR)/libdh_est_accuracy.so

@@ -1,7 +1,7 @@
 """Double-precision model of the detector's algorithm (algorithm and fixed-point specification), batched
 over vectors.
 
-Every step of the bit-exact algorithm is kept (sorted MMSE QR with the diagonal floor, per-survivor
+Every step of the bit-exact algorithm is kept (sorted MMSE QR with the diagonal load and floor, per-survivor
 estimate, overlapped windows with edge-ratio removal and its fallback, the box, dynamic sizing, the
 N_CAND cap, K-best selection on (metric, index), the sigma^2 ||s||^2 correction and max-log LLRs), but
 every value is a double and nothing is rounded or saturated. The thresholds are the register values
@@ -12,8 +12,28 @@ import numpy as np
 from dh_channel import IQ_FRAC, NVAR_FRAC, grid_factor, levels
 
 FLOOR2 = 2.0**-10
+DIAG_LOAD = 2.0**-8
 EXP_MAX = 15
 DEFAULT_CONFIG = {"k": 12, "t1": 3277, "t2": 4915, "tb": 1872, "clip": 31}
+
+# Search changes for the accuracy ablation (accuracy.py ablation), off by default:
+#   keep_edges  no edge-ratio removal (every overlapped cluster is kept)
+#   no_sizing   no dynamic sizing, the box of the kept clusters at every gain
+#   grow_all    the box grown as for a weak layer at every gain, never narrowed
+#   no_shrink   the box grown below t1 as usual, never narrowed
+#   shrink_levels  above t2 each axis wider than 2 levels drops its level farthest from the estimate,
+#               instead of the box dropping its farthest corner
+#   shrink_one_axis  as shrink_levels, but only the axis whose estimate lies farther from its box centre
+#   shrink_one_point  the specification's rule above t2 (the default), which overrides shrink_levels, so
+#               shrink_levels+root_shrink_one_point narrows by levels below the root only
+#   root_*      one of the sizing changes at the root layer only, the others sized as usual
+#   unbiased    per-layer increment r_ii^2 |e - s|^2 - sigma^2 |s|^2, so every path metric is the ML
+#               metric up to a constant and the soft output takes it without the sigma^2 ||s||^2 correction
+#   centre_unbiased  the clusters are chosen around e r_ii^2 / (r_ii^2 - sigma^2), the estimate without
+#               the MMSE shrinkage, while the PED still uses e
+SIZING_ABLATIONS = ("no_sizing", "grow_all", "no_shrink", "shrink_levels", "shrink_one_axis", "shrink_one_point")
+ABLATIONS = (("keep_edges", "unbiased", "centre_unbiased") + SIZING_ABLATIONS
+             + tuple("root_" + name for name in SIZING_ABLATIONS))
 
 
 def bit_length(x):
@@ -40,9 +60,12 @@ def preprocess(h, nvar):
     real diagonal, q [vector, row, layer].
     """
     vectors, n_ant, _ = h.shape
-    # The block exponent cancels everywhere except at the diagonal floor, which the hardware applies to
-    # the channel scaled by 2^bexp, so the floor of the unscaled channel is 2^-10 4^-bexp.
-    floor2 = FLOOR2 * 4.0 ** -block_exponent(h, nvar)
+    # The block exponent cancels everywhere except at the diagonal floor and the load of the noise term,
+    # which the hardware applies to the channel scaled by 2^bexp, so for the unscaled channel the floor
+    # is 2^-10 4^-bexp and the noise term at least 2^-8 4^-bexp.
+    scale = 4.0 ** -block_exponent(h, nvar)
+    floor2 = FLOOR2 * scale
+    noise = np.maximum(nvar, DIAG_LOAD * scale)
     element = np.abs(h) ** 2
     energy = element.sum(axis=1)
     largest = element.max(axis=(1, 2))
@@ -51,7 +74,7 @@ def preprocess(h, nvar):
     gain = np.where(largest[:, None] > 0, sorted_energy / np.where(largest > 0, largest, 1.0)[:, None], 0.0)
 
     hp = np.take_along_axis(h, perm[:, None, :], axis=2)
-    gram = np.einsum("vri,vrj->vij", hp.conj(), hp) + nvar[:, None, None] * np.eye(n_ant)
+    gram = np.einsum("vri,vrj->vij", hp.conj(), hp) + noise[:, None, None] * np.eye(n_ant)
     r = np.zeros((vectors, n_ant, n_ant), dtype=complex)
     q = np.zeros((vectors, n_ant, n_ant), dtype=complex)
     for i in range(n_ant):
@@ -83,8 +106,9 @@ def axis_box(es, m):
     return starts, mins, maxs
 
 
-def survivor_boxes(e, m, gain, config, n_cand):
-    """Box of every survivor after edge-ratio removal and dynamic sizing: (lo, hi) per axis."""
+def survivor_boxes(e, m, gain, config, n_cand, ablation=()):
+    """Box of every survivor after edge-ratio removal and dynamic sizing: (lo, hi) per axis, then whether a
+    strong layer drops a corner and its offsets from lo on each axis."""
     tb = config["tb"] / 65536.0
     t1 = config["t1"] / 4096.0
     t2 = config["t2"] / 4096.0
@@ -95,6 +119,8 @@ def survivor_boxes(e, m, gain, config, n_cand):
 
     # Edge-ratio removal
     keep = [[min_i[wi] * min_q[wq] >= tb * max_i[wi] * max_q[wq] for wq in range(2)] for wi in range(2)]
+    if "keep_edges" in ablation:
+        keep = [[np.ones(e.shape, dtype=bool)] * 2] * 2
     none_kept = ~(keep[0][0] | keep[0][1] | keep[1][0] | keep[1][1])
     upper_i = min_i[1] * max_i[0] > min_i[0] * max_i[1]
     upper_q = min_q[1] * max_q[0] > min_q[0] * max_q[1]
@@ -121,6 +147,11 @@ def survivor_boxes(e, m, gain, config, n_cand):
     near_q = es_q >= lo_q + hi_q - (m - 1)
     grow = gain < t1
     shrink = (~grow) & (gain > t2)
+    if "no_sizing" in ablation or "grow_all" in ablation:
+        grow = np.full(np.broadcast(gain, e).shape, "grow_all" in ablation)
+    if "no_sizing" in ablation or "grow_all" in ablation or "no_shrink" in ablation:
+        shrink = np.zeros(np.broadcast(gain, e).shape, dtype=bool)
+    by_levels = ("shrink_levels" in ablation or "shrink_one_axis" in ablation) and "shrink_one_point" not in ablation
 
     width_i = hi_i - lo_i + 1
     width_q = hi_q - lo_q + 1
@@ -134,22 +165,38 @@ def survivor_boxes(e, m, gain, config, n_cand):
     hi_q = np.where(grow_q & high_q, hi_q + 1, hi_q)
     lo_q = np.where(grow_q & ~high_q, lo_q - 1, lo_q)
 
+    # Strong layer: drop the corner farthest from the estimate, near high dropping the low side
+    width_i = hi_i - lo_i + 1
+    width_q = hi_q - lo_q + 1
+    drop = shrink & ~by_levels & (width_i * width_q > 4)
+    drop_i = np.where(near_i, 0, width_i - 1)
+    drop_q = np.where(near_q, 0, width_q - 1)
+    shrink = shrink & by_levels
+
     shrink_i = shrink & (width_i > 2)
+    if "shrink_one_axis" in ablation:
+        centre_i = (lo_i + hi_i - (m - 1)).astype(float)
+        centre_q = (lo_q + hi_q - (m - 1)).astype(float)
+        width_q = hi_q - lo_q + 1
+        i_first = np.abs(es_i - centre_i) >= np.abs(es_q - centre_q)
+        shrink_i = shrink_i & (i_first | (width_q <= 2))
+        shrink = shrink & ~shrink_i
     lo_i = np.where(shrink_i & near_i, lo_i + 1, lo_i)
     hi_i = np.where(shrink_i & ~near_i, hi_i - 1, hi_i)
     width_q = hi_q - lo_q + 1
     shrink_q = shrink & (width_q > 2)
     lo_q = np.where(shrink_q & near_q, lo_q + 1, lo_q)
     hi_q = np.where(shrink_q & ~near_q, hi_q - 1, hi_q)
-    return lo_i, hi_i, lo_q, hi_q
+    return lo_i, hi_i, lo_q, hi_q, drop, drop_i, drop_q
 
 
-def detect(h, y, nvar, modulation, config=None, k_max=12, n_cand=16):
+def detect(h, y, nvar, modulation, config=None, k_max=12, n_cand=16, ablation=()):
     """Detect a batch. h [vector, row, column], y [vector, row], nvar [vector], modulation [stream].
 
-    Returns a dict with the hard decision levels (level_i, level_q [vector, stream]), the LLRs in natural
-    units by lane (llr [vector, stream, 8], NaN on unused lanes, +inf/-inf where no counter-hypothesis
-    survives) and the port LLRs (llr_port, 6-bit magnitude in units of 0.5 with the clip value).
+    ablation names search changes of ABLATIONS. Returns a dict with the hard decision levels (level_i,
+    level_q [vector, stream]), the LLRs in natural units by lane (llr [vector, stream, 8], NaN on unused
+    lanes, +inf/-inf where no counter-hypothesis survives) and the port LLRs (llr_port, 6-bit magnitude in
+    units of 0.5 with the clip value).
     """
     config = dict(DEFAULT_CONFIG, **(config or {}))
     h = np.asarray(h, dtype=complex)
@@ -178,16 +225,32 @@ def detect(h, y, nvar, modulation, config=None, k_max=12, n_cand=16):
         a = layer_a[:, layer][:, None]
         cancel = np.einsum("vj,vkj->vk", r[:, layer, layer + 1:], symbols[:, :, layer + 1:] / layer_a[:, None, layer + 1:])
         e = a * (z[:, layer][:, None] - cancel) / diagonal[:, layer][:, None]
-        lo_i, hi_i, lo_q, hi_q = survivor_boxes(e, m, gain[:, layer][:, None], config, n_cand)
+        sizing = ablation
+        if layer == n_ant - 1:
+            sizing = tuple(ablation) + tuple(name[5:] for name in ablation if name.startswith("root_"))
+        e_box = e
+        if "centre_unbiased" in ablation:
+            d2 = (diagonal[:, layer] ** 2)[:, None]
+            above = d2 > nvar[:, None]
+            e_box = e * np.where(above, d2 / np.where(above, d2 - nvar[:, None], 1.0), 1.0)
+        lo_i, hi_i, lo_q, hi_q, drop, drop_i, drop_q = survivor_boxes(e_box, m, gain[:, layer][:, None], config,
+                                                                      n_cand, sizing)
         es = np.clip(e.real, -(m + 1), m + 1) + 1j * np.clip(e.imag, -(m + 1), m + 1)
+        if "centre_unbiased" in ablation:
+            # The clusters move with e_box, but the dropped corner stays the one farthest from e
+            drop_i = np.where(es.real >= lo_i + hi_i - (m - 1), 0, hi_i - lo_i)
+            drop_q = np.where(es.imag >= lo_q + hi_q - (m - 1), 0, hi_q - lo_q)
 
         # Children in slot order
-        valid = ((slot_i < (hi_i - lo_i + 1)[..., None]) & (slot_q < (hi_q - lo_q + 1)[..., None])
+        corner = drop[..., None] & (slot_i == drop_i[..., None]) & (slot_q == drop_q[..., None])
+        valid = ((slot_i < (hi_i - lo_i + 1)[..., None]) & (slot_q < (hi_q - lo_q + 1)[..., None]) & ~corner
                  & np.isfinite(metric)[..., None])
         child = ((2 * (lo_i[..., None] + slot_i) - (m[..., None] - 1))
                  + 1j * (2 * (lo_q[..., None] + slot_q) - (m[..., None] - 1)))
         weight = (diagonal[:, layer] ** 2)[:, None, None] / (a[..., None] ** 2)
         ped = weight * np.abs(es[..., None] - child) ** 2
+        if "unbiased" in ablation:
+            ped = ped - (nvar[:, None, None] / a[..., None] ** 2) * np.abs(child) ** 2
         child_metric = np.where(valid, metric[..., None] + ped, np.inf).reshape(vectors, -1)
 
         # K smallest (metric, index); a stable sort keeps the lower index first on equal metrics
@@ -197,13 +260,15 @@ def detect(h, y, nvar, modulation, config=None, k_max=12, n_cand=16):
         symbols = np.take_along_axis(symbols, parent[..., None], axis=1)
         symbols[:, :, layer] = np.take_along_axis(child.reshape(vectors, -1), order, axis=1)
 
-    return soft_output(metric, symbols, nvar, perm, modulation, layer_a, config["clip"])
+    return soft_output(metric, symbols, nvar, perm, modulation, layer_a, config["clip"], "unbiased" in ablation)
 
 
-def soft_output(metric, symbols, nvar, perm, modulation, layer_a, clip):
+def soft_output(metric, symbols, nvar, perm, modulation, layer_a, clip, bias_removed=False):
     vectors, k, n_ant = symbols.shape
     natural = symbols / layer_a[:, None, :]
     corrected = metric - nvar[:, None] * np.sum(np.abs(natural) ** 2, axis=2)
+    if bias_removed:
+        corrected = metric
     corrected = np.where(np.isfinite(metric), corrected, np.inf)
     best = np.argmin(corrected, axis=1)
     best_cm = corrected[np.arange(vectors), best]
@@ -240,7 +305,7 @@ def soft_output(metric, symbols, nvar, perm, modulation, layer_a, clip):
     return {"level_i": level_i, "level_q": level_q, "llr": llr, "llr_port": llr_port}
 
 
-def detect_set(channel_set, config=None, k_max=12, n_cand=16, chunk=4096):
+def detect_set(channel_set, config=None, k_max=12, n_cand=16, chunk=4096, ablation=()):
     """Run a ChannelSet through the model in chunks."""
     results = []
     h = channel_set.h_float()
@@ -248,5 +313,6 @@ def detect_set(channel_set, config=None, k_max=12, n_cand=16, chunk=4096):
     nvar = np.full(channel_set.vectors, channel_set.nvar_float())
     for start in range(0, channel_set.vectors, chunk):
         part = slice(start, start + chunk)
-        results.append(detect(h[part], y[part], nvar[part], channel_set.modulation, config, k_max, n_cand))
+        results.append(detect(h[part], y[part], nvar[part], channel_set.modulation, config, k_max, n_cand,
+                              ablation))
     return {key: np.concatenate([result[key] for result in results]) for key in results[0]}

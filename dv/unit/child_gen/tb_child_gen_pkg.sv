@@ -17,6 +17,8 @@ package tb_child_gen_pkg;
     logic valid;
     logic [RANK_W-1:0] rank;
     dh_surv_t surv;
+    // Metric of the list's first entry, at most the survivor's
+    logic [MET_W-1:0] base;
     dh_layer_param_t [N_ANT-1:0] param;
   } stim_t;
 
@@ -134,6 +136,13 @@ package tb_child_gen_pkg;
       1: stim.surv.metric = MET_W'($urandom_range(MET_MAX));
       default: stim.surv.metric = MET_W'($urandom_range(1 << 16));
     endcase
+    case ($urandom_range(
+        7
+    ))
+      0, 1, 2, 3: stim.base = '0;
+      4: stim.base = stim.surv.metric;
+      default: stim.base = MET_W'($urandom_range(32'(stim.surv.metric)));
+    endcase
     for (int layer = 0; layer < N_ANT; layer++) begin
       stim.surv.sym[layer].re = rand_level(mods[layer]);
       stim.surv.sym[layer].im = rand_level(mods[layer]);
@@ -192,6 +201,7 @@ package tb_child_gen_pkg;
     stim.surv        = '0;
     stim.surv.valid  = 1'b1;
     stim.surv.metric = metric;
+    stim.base        = '0;
     for (int layer = 0; layer < N_ANT; layer++) begin
       stim.surv.sym[layer].re = rand_level(rand_mod());
       stim.surv.sym[layer].im = rand_level(rand_mod());
@@ -224,7 +234,7 @@ package tb_child_gen_pkg;
     int unsigned outputs_seen;
     int unsigned saturations_seen;
     int unsigned grown_seen;
-    int unsigned shrunk_seen;
+    int unsigned dropped_seen;
     expect_t expect_q[N_ANT][$];
 
     function new(input string name);
@@ -234,7 +244,7 @@ package tb_child_gen_pkg;
       outputs_seen = 0;
       saturations_seen = 0;
       grown_seen = 0;
-      shrunk_seen = 0;
+      dropped_seen = 0;
     endfunction
 
     // Ask the model for the children of one survivor at every layer
@@ -244,6 +254,7 @@ package tb_child_gen_pkg;
         expect_t exp;
         dh_surv_t surv;
         surv = layer_survivor(stim, layer);
+        surv.metric = stim.surv.metric - stim.base;
         dh_dpi_child_gen(stim.param[layer], layer, int'(stim.rank), surv, children);
         exp.children   = dh_children_t'(children);
         exp.surv_valid = surv.valid;
@@ -262,7 +273,12 @@ package tb_child_gen_pkg;
       int width_i;
       int width_q;
       int levels;
+      int missing;
+      int corner_re;
+      int corner_im;
+      bit corner_set;
       levels = levels_of(exp.modulation);
+      corner_set = 0;
 
       checks++;
       if (got.rank != exp.children.rank) begin
@@ -284,11 +300,14 @@ package tb_child_gen_pkg;
         return;
       end
 
-      // Rectangle of 2 to 4 levels per axis, within the cap
+      // Rectangle of 2 to 4 levels per axis, within the cap, less at most one corner when it holds
+      // more than 4 points
       width_i = 0;
       width_q = 0;
-      for (int io = 0; io < SideLevels; io++) if (got.valid[io]) width_i = io + 1;
-      for (int qo = 0; qo < SideLevels; qo++) if (got.valid[SideLevels*qo]) width_q = qo + 1;
+      for (int slot = 0; slot < N_CHILD; slot++) begin
+        if (got.valid[slot] && slot % SideLevels + 1 > width_i) width_i = slot % SideLevels + 1;
+        if (got.valid[slot] && slot / SideLevels + 1 > width_q) width_q = slot / SideLevels + 1;
+      end
       checks++;
       if (width_i < 2 || width_q < 2 || width_i * width_q > MaxCap) begin
         report(layer, $sformatf(
@@ -300,15 +319,30 @@ package tb_child_gen_pkg;
       if (levels == 2 && width_i * width_q != 4) begin
         report(layer, "QPSK box grown");
       end
+      missing = 0;
       for (int slot = 0; slot < N_CHILD; slot++) begin
         int io;
         int qo;
         io = slot % SideLevels;
         qo = slot / SideLevels;
         checks++;
-        if (got.valid[slot] != (io < width_i && qo < width_q)) begin
+        if (got.valid[slot] && !(io < width_i && qo < width_q)) begin
           report(layer, $sformatf("valid mask %h not a rectangle", got.valid));
         end
+        if (!got.valid[slot] && io < width_i && qo < width_q) begin
+          missing++;
+          if (!((io == 0 || io == width_i - 1) && (qo == 0 || qo == width_q - 1))) begin
+            report(layer, $sformatf("valid mask %h misses slot %0d, not a corner", got.valid, slot
+                   ));
+          end
+        end
+      end
+      checks++;
+      if (missing > 1 || (missing == 1 && width_i * width_q <= 4)) begin
+        report(
+            layer, $sformatf(
+            "valid mask %h misses %0d points of a %0dx%0d box", got.valid, missing, width_i, width_q
+            ));
       end
 
       // Consecutive points inside the constellation, every one distinct
@@ -324,10 +358,15 @@ package tb_child_gen_pkg;
             report(layer, $sformatf(
                    "slot %0d symbol (%0d, %0d) outside the constellation", slot, re, im));
           end
-          if (slot % SideLevels > 0 && re != int'(got.sym[slot-1].re) + 2) begin
+          if (!corner_set) begin
+            corner_re  = re - 2 * (slot % SideLevels);
+            corner_im  = im - 2 * (slot / SideLevels);
+            corner_set = 1;
+          end
+          if (re != corner_re + 2 * (slot % SideLevels)) begin
             report(layer, $sformatf("slot %0d I level not consecutive", slot));
           end
-          if (slot >= SideLevels && im != int'(got.sym[slot-SideLevels].im) + 2) begin
+          if (im != corner_im + 2 * (slot / SideLevels)) begin
             report(layer, $sformatf("slot %0d Q level not consecutive", slot));
           end
           for (int other = 0; other < slot; other++) begin
@@ -342,7 +381,7 @@ package tb_child_gen_pkg;
         end
       end
       if (width_i * width_q > 4 && levels > 2) grown_seen++;
-      if (width_i == 2 && width_q == 2) shrunk_seen++;
+      if (missing == 1) dropped_seen++;
     endfunction
 
     function void report(input int layer, input string message);
