@@ -243,12 +243,18 @@ formal:
 MUTANT_TIMEOUT ?= 900
 MUTANT_TEAM_BENCHES ?= $(filter-out top,$(shell sed 's/\#.*//' dv/mutants/units.txt))
 
+# The channel estimator's own table (est_mutants.tsv) runs after the detector's, its rows in Verilator, for the
+# units of est_units.txt, whose own tests pass
 mutants:
-	@test -f dv/mutants/mutants.tsv || \
-	  { echo "ERROR: no mutant table dv/mutants/mutants.tsv"; echo "0 passed, 1 failed"; exit 1; }
+	@for table in dv/mutants/mutants.tsv dv/mutants/est_mutants.tsv; do \
+	  test -f $$table || { echo "ERROR: no mutant table $$table"; echo "0 passed, 1 failed"; exit 1; }; \
+	done
 	@TEAM_SIM_RUN='$(TEAM_SIM_RUN)' TEAM_SIM_UNIT_RUN='$(TEAM_SIM_UNIT_RUN)' TEAM_SIM_DPI='$(TEAM_SIM_DPI)' \
 	  bash dv/mutants/run.sh --units dv/mutants/units.txt --team-benches '$(MUTANT_TEAM_BENCHES)' \
-	  --jobs $(NPROC) --timeout $(MUTANT_TIMEOUT) all
+	  --jobs $(NPROC) --timeout $(MUTANT_TIMEOUT) all; status=$$?; \
+	  bash dv/mutants/run.sh --table dv/mutants/est_mutants.tsv --units dv/mutants/est_units.txt \
+	  --jobs $(NPROC) --timeout $(MUTANT_TIMEOUT) all || status=1; \
+	  exit $$status
 
 .PHONY: equiv
 equiv: partial-lists
