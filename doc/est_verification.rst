@@ -200,7 +200,8 @@ Results
 -------
 
 The figures below come from the ``back_to_back`` and ``detector_pace`` tests (``make test`` with
-``TEST_ARGS="--only est_top"``), and match the team simulator's runs of the same tests.
+``TEST_ARGS="--only est_top"``) in Verilator, on the RTL after its last timing round. The detector-pace figure
+at 1,024 tones comes from ``detector_pace_full``, ``detector_pace_2x2_full`` and ``detector_pace_8x8_full``.
 
 .. list-table::
    :header-rows: 1
@@ -211,15 +212,15 @@ The figures below come from the ``back_to_back`` and ``detector_pace`` tests (``
      - 1,024 tones (4x4)
    * - first ``m_chan`` beat after the last training beat
      - at most 128 cycles
-     - 35 cycles
-     - 45 cycles
+     - 37 cycles
+     - 47 cycles
    * - first ``m_y`` beat after a data symbol's last beat
      - at most 256 cycles
-     - 126 to 148 cycles
-     - 189 cycles
+     - 153 to 155 cycles
+     - 195 cycles
    * - idle ``m_y`` cycles between symbols of a packet
      - at most 16
-     - 16
+     - 20 (failing: a symbol's 52 data tones take less time than the next pilot pass)
      - 1
    * - idle ``m_y`` cycles within a symbol
      - 0
@@ -228,11 +229,11 @@ The figures below come from the ``back_to_back`` and ``detector_pace`` tests (``
    * - idle ``m_chan`` cycles within a set
      - 0
      - ``N_ANT`` at every pilot tone (failing)
-     - 4 at every pilot tone (failing)
+     - 4 at every pilot tone and up to 2 at null tones (failing)
    * - ``s_fft`` stall cycles at the detector's pace
      - 0
      - 0 (4x4, 8x8)
-     - not run
+     - 0 (2x2, 4x4 and 8x8 at 1,024 tones)
 
 Every other test passes in both simulators. The four ``back_to_back`` tests are listed in
 ``dv/scripts/known_failures.txt`` for the idle ``m_chan`` cycles at pilot tones.
