@@ -151,7 +151,9 @@ module dh_tb_cover_cluster
   input logic                         grow_early,
   input logic                         shrink_early,
   input logic [1:0][LEVEL_W-1:0]      box_lo,
-  input logic [1:0][WIDTH_W-1:0]      box_width
+  input logic [1:0][WIDTH_W-1:0]      box_width,
+  input logic                         box_drop,
+  input logic [1:0][WIDTH_W-2:0]      box_drop_offset
 );
 
   typedef enum int unsigned {
@@ -161,8 +163,8 @@ module dh_tb_cover_cluster
     GROW_UP_AT_LOW_EDGE,
     GROW_DOWN_AT_HIGH_EDGE,
     GROW_BLOCKED,
-    SHRINK_FROM_LOW,
-    SHRINK_FROM_HIGH
+    DROP_AT_LOW,
+    DROP_AT_HIGH
   } sizing_e;
 
   // The selector never stalls, so its window starts (two stages before the removal) and its sizing
@@ -191,8 +193,8 @@ module dh_tb_cover_cluster
       bins grow_up_at_low_edge = {GROW_UP_AT_LOW_EDGE};
       bins grow_down_at_high_edge = {GROW_DOWN_AT_HIGH_EDGE};
       bins grow_blocked = {GROW_BLOCKED};
-      bins shrink_from_low = {SHRINK_FROM_LOW};
-      bins shrink_from_high = {SHRINK_FROM_HIGH};
+      bins drop_at_low = {DROP_AT_LOW};
+      bins drop_at_high = {DROP_AT_HIGH};
     }
     axis_x_width: cross axis_cp, width_cp;
     axis_x_sizing: cross axis_cp, sizing_cp;
@@ -249,8 +251,8 @@ module dh_tb_cover_cluster
         if (grow && new_hi > hi) sizing = (lo == 0) ? GROW_UP_AT_LOW_EDGE : GROW_UP;
         if (grow && new_lo < lo) sizing = (hi == top) ? GROW_DOWN_AT_HIGH_EDGE : GROW_DOWN;
         if (grow && new_lo == lo && new_hi == hi && hi - lo == top) sizing = GROW_BLOCKED;
-        if (shrink && new_lo > lo) sizing = SHRINK_FROM_LOW;
-        if (shrink && new_hi < hi) sizing = SHRINK_FROM_HIGH;
+        // A shrunk box keeps its bounds and drops one corner, on each axis at its low or its high side
+        if (shrink && box_drop) sizing = (box_drop_offset[axis] == '0) ? DROP_AT_LOW : DROP_AT_HIGH;
         box_cover.sample(axis, int'(box_width[axis]), sizing);
       end
     end
@@ -381,7 +383,9 @@ bind dh_cluster_select dh_tb_cover_cluster #(
   .grow_early      (grow_q5),
   .shrink_early    (shrink_q5),
   .box_lo          (box_d.lo),
-  .box_width       (box_d.width)
+  .box_width       (box_d.width),
+  .box_drop        (box_d.drop),
+  .box_drop_offset (box_d.drop_offset)
 );
 
 bind dh_child_gen dh_tb_cover_children u_plan_cover (
