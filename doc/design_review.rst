@@ -10,7 +10,9 @@ zero channel and a saturated y over weak and ordinary channels through the integ
 R-18). The table keeps each finding, the fix
 that the specification now carries, and the test or run that covers it. The channel estimator's plan was
 reviewed the same way before its design, by a reviewer given the requirements, the plan and the detector's
-interface specification (ER-1 to ER-5).
+interface specification (ER-1 to ER-5). Release 1.1's three changes to the detector's arithmetic (R-19 to
+R-21) answer faults that its own tests and runs had shown, and each is listed with the test that now covers
+it.
 
 .. list-table::
    :header-rows: 1
@@ -156,6 +158,36 @@ interface specification (ER-1 to ER-5).
        column, that the weight is zero at bexp = 15, and that the zero tone with zero noise is the one case
        the relative bound cannot apply to.
      - preprocessor unit test (zero channel, zero column, equal columns, zero noise)
+   * - R-19
+     - ``far_estimate_strong``: QPSK over a diagonal channel of gain 2.0 with a far pre-estimate. Every
+       path's 20-bit metric saturated over four layers, the sorter ordered by index, and 10 of 64 LLR signs
+       differed from ML. The largest increment of one layer that the formats allow is 134,217,720, 128 times
+       the old ``MET_MAX``.
+     - high
+     - Each layer subtracts its input list's first metric from every parent metric, and metrics are 28 bits
+       wide, so a kept entry stays at or below 268,435,440, under ``MET_MAX``, for every input the formats
+       allow, and the lists equal those of unbounded metrics.
+     - top tests ``far_estimate_strong`` and ``strongest_channel`` (4x4, and 8x8 in the simulator),
+       ``cmodel/worst_case``, ``tree_layer/layer_strong`` (also K = 16 and 2x2), ``soft_out/soft_offset``
+   * - R-20
+     - Two columns of H equal but for 0 to 3 LSBs per component, zero noise, block exponent 3 to 10.
+       Rounding of the stored r_off lowers the small pivot, a later column lands on the floor, and R^H R
+       misses 2^-10 by up to 4.6 times (4x4) and 305 times (8x8) the largest element.
+     - high
+     - The noise term of the Gram diagonal is held at 2^-8 or more (at most 2^-12 of the largest element),
+       the diagonal's square root is rounded up, and r_diag is stored in 17 bits up to 4x4, so the 4x4
+       record is 1,023 bits and each store bank takes 16 macros again.
+     - ``chan_preproc/preproc_pairs`` (4x4 and 8x8), ``cmodel/preproc_probe`` (2,000 pairs a build),
+       ``make preproc-probe`` (66,667 pairs a build)
+   * - R-21
+     - 16-QAM gap to exhaustive ML of 0.55 dB against 0.5 dB, the same in the floating-point model. The
+       ablation showed the whole loss in the narrowing above gain 1.2: the root's gain exceeds 1.2 on 98% of
+       tones, and dropping a level on both axes left 4 root paths for a list of 12.
+     - medium (missed target)
+     - A strong layer's box keeps its bounds and drops only its corner farthest from the estimate. The gap
+       is 0.130 dB on the C model.
+     - ``cmodel`` model tests of the shrunk box, ``child_gen/gain``, ``make accuracy-ml-cmodel``,
+       ``make accuracy-ablation``
    * - ER-1
      - The estimator waits for the consumer's commit after a set's TLAST. The detector accepts packet P's
        TLAST, is reset alone 50 cycles later and never commits P. P's vectors wait for the commit, P + 1's
