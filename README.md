@@ -92,7 +92,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | Set commit after TLAST (4x4 / 2x2 / 8x8) | 160 / 160 / 320 cycles | 130 / 68 / 265 cycles | `make test` |
 | R^H R against H^H H + sigma^2 I, of its largest element | 2^-10 (9.8e-4) | at most 4.6e-4 (2^-11.1) in 4x4 and 4.5e-4 in 8x8 over channels whose largest component runs from 3 LSBs to full scale, with zero columns, equal and rank-one columns, zero noise and the zero channel; 2^-12.3 and 2^-12.5 on 400 nearly equal column pairs with zero noise, bit for bit against the model | `make test` (`chan_preproc`: `preproc_scale`, `preproc_pairs` and the corner tests) |
 | R^H R on nearly equal column pairs (0 to 3 LSBs apart, zero noise), bit-exact model | 2^-10 | 0 of 66,667 tones above, worst 2.75e-4 (4x4) and 2.44e-4 (8x8); 0 of 2,000 in CI | `make preproc-probe`, `make test` (`cmodel/preproc_probe`) |
-| SER of the bit-exact model against the floating-point model at its SER 1e-2 point (QPSK, 16-, 64-, 256-QAM) | within 10% | +0.32%, -0.58%, -1.30%, +2.39% at 11.83, 20.55, 28.58 and 35.85 dB, every paired 95% interval within -3.72% and +7.07%; 19 sets of 2,048 vectors per modulation, seed 20261220. The RTL equals the C model on every beat of the top-level tests; the RTL harness (`make accuracy-ser`) was not rerun on this RTL | `make accuracy-ser-cmodel` |
+| SER of the bit-exact model against the floating-point model at its SER 1e-2 point (QPSK, 16-, 64-, 256-QAM) | within 10% | +0.32%, -0.58%, -1.30%, +2.39% at 11.83, 20.55, 28.58 and 35.85 dB, every paired 95% interval within -3.72% and +7.07%; 19 sets of 2,048 vectors per modulation, seed 20261220. The RTL harness gave the C model's errors exactly for QPSK, 16- and 64-QAM (38,912 beats each, no mismatch); its 256-QAM run was not finished | `make accuracy-ser-cmodel`, `make accuracy-ser` |
 | 16-QAM SNR gap to exhaustive ML at SER 1e-2 | at most 0.5 dB | 0.130 dB (95% interval 0.104 to 0.159 dB) on the bit-exact C model over 114 sets of 2,048 vectors, seed 20261222, with the corner-dropping shrink (0.55 dB with the earlier level-dropping rule); the floating-point model has 0.127 dB. The RTL harness (`make accuracy-ml`) was not rerun | `make accuracy-ml-cmodel`, `make accuracy-ablation` |
 | Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed by 33 ps by the layout estimate, worst slack -215 ps by ideal clocks and fan-out wires (total -112 ns), in the preprocessor's scaler and square root, rotation's zt and the soft output's bias sums; the sorter's 124-pin net is gone; 1,039,436 cells, 154,027 flops, 233,221 um^2 with 46 SRAM macros (release 1.0: -49 and -576 ps, 867,959 cells, 54 macros) | `make synth` |
 | Output order, nothing lost or duplicated | proved | unbounded (k-induction) at an output buffer of 4 entries | `make formal` |
@@ -338,8 +338,8 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
   sorter's merge nodes, whose keys grew from 29 to 37 bits with the wider metrics.
 - Accuracy on the RTL: with the corner-dropping shrink the 16-QAM gap to ML is 0.130 dB and the SER of
   every modulation is within 2.4% of the floating-point model, both measured on the bit-exact C model. The
-  RTL equals the C model on every beat of the top-level and child generator tests, but the RTL harness runs
-  (`make accuracy-ser`, `make accuracy-ml`) were not repeated on this RTL.
+  RTL harness gave the C model's errors exactly for QPSK, 16- and 64-QAM, but its 256-QAM SER run and the
+  RTL form of the gap to ML (`make accuracy-ml`) were not finished on this RTL.
 - Weak tones: metrics keep an absolute LSB, so on a very weak tone the PED weights round to a few LSBs and
   the search loses resolution, although R and the pre-estimate are accurate (design review R-15).
 - Metric range: metrics are relative to each layer's best parent and 28 bits wide, so no kept path saturates
