@@ -2,8 +2,8 @@
 
 The repository holds a family of receive-chain blocks, each usable alone: the detector described first, and
 the channel estimator that feeds it (see Channel estimator below). The detector's release is 1.0, and the
-VERSION register reads 0x00010000 (major 1, minor 0), as `sw/dh_regs.h` states. The detector's RTL on this
-branch carries the changes of release 1.1 (relative 28-bit metrics, a loaded Gram diagonal with the
+VERSION register reads 0x00010000 (major 1, minor 0), as `sw/dh_regs.h` states. The detector's RTL here
+carries the changes of release 1.1 (relative 28-bit metrics, a loaded Gram diagonal with the
 diagonal's root rounded up, a 1,023-bit channel record, the corner-dropping shrink and the sorter's fan-out
 copies). Its sign-off runs are not all done yet, so VERSION is unchanged (Known issues).
 
@@ -128,7 +128,7 @@ of the builds other than 4x4, a four-state subset of the 4x4 top-level tests, an
 row after a control run of its test on the unchanged RTL.
 
 Cells, flops, SRAM macros and area of each unit, from `make synth` of the default build (build/synth/summary.txt),
-on the RTL of this branch:
+on the present RTL:
 
 | Unit | Cells | Flops | Macros | Area (um^2) |
 |---|---|---|---|---|
@@ -175,7 +175,7 @@ slack fell from 33.6 to 12.6 ps in the channel store and from 28.4 to 15.6 ps in
 preprocessor (20.4 ps in its layout after its last RTL change), and stays positive in every unit.
 
 The units whose RTL changed for release 1.1 were laid out again from the same config and SDC (`make pnr`
-on clean snapshots of the RTL of this branch, two units at a time with two cores each). Tree layers 1 and 0
+on clean snapshots of the present RTL, two units at a time with two cores each). Tree layers 1 and 0
 were not run.
 
 | Unit (release 1.1 RTL) | Cells | Area (um^2) | Setup WNS WC / BC (ps) | Hold worst WC / BC (ps) | DRC | Unrouted | Result | Proved equal to RTL |
@@ -327,7 +327,7 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
   the gate-level runs were not repeated. The layout table
   below, the equivalence of the routed units and the gate-level runs are those of release 1.0.
 - Timing of the whole top in synthesis: 600 MHz is missed at the slow corner by 33 ps by the synthesis
-  tool's layout estimate and by 215 ps by ideal clocks with fan-out wires (`make synth` on the RTL of this
+  tool's layout estimate and by 215 ps by ideal clocks with fan-out wires (`make synth` on the present RTL
   branch), where each unit of release 1.0 met it in its own layout. The sorter's 124-pin `slot_q` net of
   release 1.0 (-49 and -576 ps) is gone: each survivor rank of a tree layer reads its own register copy of
   the sorter's output slot, and each subgroup presents its own copy of its valid bits. The worst remaining
