@@ -60,7 +60,7 @@ TEAM_SIM_TOP_SKIP = "Verilator runs it in this build; the team simulator runs th
 # here runs long enough to repay -O1: without optimization the K_MAX 16 sorter tests passed the
 # 300-second limit on a loaded machine, the 2x2 tree-layer chain took two minutes, and the estimator's
 # full-size 8x8 test at the detector's pace took 267 s. The end-to-end bench of the estimator and the detector
-# stays without optimization: -O1 took its compile from about 300 to 1,400 CPU seconds to save 73 s of run.
+# costs about 1,000 CPU seconds more to compile at -O1, but without it its long test took 223 s of the 300.
 CXX_OPT_DEFAULT = "-O0"
 CXX_OPT = {
     "kbest_sorter": "-O1",
@@ -68,6 +68,7 @@ CXX_OPT = {
     "kbest_sorter_k16": "-O1",
     "tree_layer": "-O1",
     "est_top@8x8": "-O1",
+    "est_e2e": "-O1",
 }
 # Unit benches whose Verilator builds take as long as the top level's, started with it; a compile of at
 # least HEAVY_FILES groups of generated files waits for half the cores rather than start on one
