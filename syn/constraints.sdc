@@ -36,7 +36,8 @@ if {$reference_pin eq ""} {
 # allocation back to the output buffer pass logic in both units within one cycle, so the credit must
 # arrive by 25% and the allocation by 45%. Pins of the chip keep 30% each way. An input
 # between units may change 1% of the period after the edge (a flop's clock-to-output time at the fast
-# corner), so an output must hold that long, and pins of the chip keep the top's 5% both ways.
+# corner), so an output must hold that long. A pin of the chip holds 5% of the period, an input and an
+# output alike, and every output's minimum delay is negative, so that it sets a hold check after the edge.
 array set max_share {flop 0.15 logic 0.50 credit 0.25 allocation 0.45 chip 0.30}
 array set min_share {flop 0.01 logic 0.01 credit 0.01 allocation 0.01 chip 0.05}
 
@@ -116,11 +117,10 @@ foreach port [all_outputs] {
   set kind [port_kind $port $kinds]
   if {$kind eq "chip"} {
     set_output_delay -max [expr {$max_share(chip) * $clock_period}] -clock clk_i -reference_pin $reference_pin $port
-    set_output_delay -min [expr {$min_share(chip) * $clock_period}] -clock clk_i -reference_pin $reference_pin $port
   } else {
     set_output_delay -max [expr {(1.0 - $max_share($kind)) * $clock_period}] -clock clk_i -reference_pin $reference_pin $port
-    set_output_delay -min [expr {-$min_share($kind) * $clock_period}] -clock clk_i -reference_pin $reference_pin $port
   }
+  set_output_delay -min [expr {-$min_share($kind) * $clock_period}] -clock clk_i -reference_pin $reference_pin $port
 }
 
 # The chip's reset pin (of the top and of the small units) only reaches the asynchronous inputs of the
