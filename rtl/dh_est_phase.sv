@@ -295,12 +295,12 @@ module dh_est_phase
   // The output register is taken only when empty, so no ready path runs through the pass
   assign rot_free = !rot_valid_q;
 
-  // Queue side. A symbol enters the front once this half no longer reads the front's results, and an end
-  // marker passes only when both halves are empty, to stay behind the packet's last symbol.
+  // Queue side. A symbol enters the front once this half no longer reads the front's results. An end marker
+  // waits for both halves to empty and for its packet's constants, so a context outlives its channel pass.
   assign start = data_valid_i && !data_desc_i.last && refs_valid_q[data_desc_i.ctx] && front_idle &&
       !front_busy_q && (state_q != ST_DEROTATE);
-  assign pass_marker = data_valid_i && data_desc_i.last && front_idle && !front_busy_q &&
-      (state_q == ST_IDLE) && rot_free;
+  assign pass_marker = data_valid_i && data_desc_i.last && refs_valid_q[data_desc_i.ctx] && front_idle &&
+      !front_busy_q && (state_q == ST_IDLE) && rot_free;
   assign data_ready_o = start || pass_marker;
   assign take = (state_q == ST_IDLE) && front_busy_q && (front_done || front_no_pilots_q);
   assign finish = (state_q == ST_SEND) && rot_free;
