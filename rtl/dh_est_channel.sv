@@ -473,6 +473,10 @@ module dh_est_channel
   `DH_ASSERT(TlastOrder, (m_chan_tvalid_o && m_chan_tlast_o && !offered_q) |-> !tlast_hold)
   `DH_ASSERT(TrainStable, (train_valid_i && !train_ready_o) |=> train_valid_i)
   `DH_ASSERT(OwnContextBusy, (m_chan_tvalid_o && m_chan_tlast_o) |-> ctx_busy_i[ctx_q])
+  // A context stays taken from its group's queueing to the end of its pass, so no result lands in a
+  // context taken since
+  `DH_ASSERT(QueuedGroupHeld, train_valid_i |-> ctx_busy_i[train_desc_i.ctx])
+  `DH_ASSERT(PassHoldsContext, (state_q != PASS_IDLE) |-> ctx_busy_i[ctx_q])
   `DH_ASSERT(BeatsOnlyInPass, out_valid |-> (state_q != PASS_IDLE))
   `DH_ASSERT(OutCreditInRange, (32'(out_credit_q) + 32'(out_count)) <= OUT_DEPTH)
   `DH_ASSERT(OneSaturationEvent,

@@ -989,6 +989,7 @@ module dh_est_phase
   // Packet constants and context ownership
   `DH_ASSERT(PilotCountInRange, packet_i.valid |-> packet_i.n_pilots <= PILOT_CNT_W'(MAX_PILOTS))
   `DH_ASSERT(TableWrittenBeforeValid, pilot_wr_i.we |-> !refs_valid_q[pilot_wr_i.ctx])
+  `DH_ASSERT(ConstantsOncePerTake, packet_i.valid |-> !refs_valid_q[packet_i.ctx])
   `DH_ASSERT(
       NoTakeOfContextInUse,
       ctx_take_i |-> !(front_busy_q && ctx_take_id_i == front_ctx_q) && !(state_q != ST_IDLE && ctx_take_id_i == sym_ctx_q))
