@@ -76,18 +76,23 @@ Queues
 Contexts
   ``ctx_take_o`` pulses with ``ctx_take_id_o`` at the edge that accepts a first-symbol beat that opens a packet.
   The pilot pass clears that context's tables and loop, the data pass its set state, and the ingress stores the
-  snapshot ``ctx_cfg_o[ctx]``. The data pass pulses ``ctx_release_o`` when it has processed the packet's end
-  marker after the packet's last ``m_y`` beat. The ingress frees by itself a context whose packet went bad
-  before its set was queued. ``ctx_busy_o`` and ``ctx_oldest_o`` (the older of two busy contexts) let the
-  channel pass hold a TLAST beat while the other context holds an older packet.
+  snapshot ``ctx_cfg_o[ctx]``. A packet whose training completed ends with a marker in the data queue. The pilot
+  pass lets the marker through only once the context's packet constants have arrived, and the data pass pulses
+  ``ctx_release_o`` when it has processed the marker after the packet's last ``m_y`` beat and the release of its
+  set. A context is therefore held until its channel pass has ended, so no result of that pass reaches a context
+  taken since. The ingress frees by itself a context whose packet was discarded or went bad before its set was
+  queued, which has no channel pass. ``ctx_busy_o`` and ``ctx_oldest_o`` (the older of two busy contexts) let
+  the channel pass hold a TLAST beat while the other context holds an older packet.
 
 Channel pass results
-  During its scan the channel pass writes each pilot's tone and g_m (``pilot_wr_o``), and at the end of the scan
-  pulses ``packet_o.valid`` with N_P, kbar, invQ and b, after which the pilot pass may process that context's
-  symbols. ``gref[r][0]`` is the real part of g_m[r] and ``gref[r][1]`` its imaginary part. With Q = 0 the
-  packet carries invQ = 0 and b = 0, and with N_P = 0 also kbar = 0. ``set_sent_o`` pulses at the edge that
-  accepts the set's TLAST beat, which may come before or after ``packet_o.valid``, or, with ``set_empty_o``, in
-  the cycle after ``packet_o.valid`` for a set with no data tone.
+  During its scan the channel pass writes each pilot's tone and g_m (``pilot_wr_o``). After the scan it forms
+  kbar, Q and invQ in about 50 + N_P cycles (fewer when Q = 0) and pulses ``packet_o.valid`` with N_P, kbar, invQ
+  and b, after which the pilot pass may process that context's symbols and its end marker. ``gref[r][0]`` is the
+  real part of g_m[r] and ``gref[r][1]`` its imaginary part. With Q = 0 the packet carries invQ = 0 and b = 0, and
+  with N_P = 0 also kbar = 0. ``set_sent_o`` pulses at the edge that accepts the set's TLAST beat, which may come
+  before or after ``packet_o.valid``, or, with ``set_empty_o``, in the cycle after ``packet_o.valid`` for a set
+  with no data tone. The pass ends when both its constants and its set's TLAST beat are out. Every result carries
+  the context of its pass, which stays held from the queueing of the training group to the end of the pass.
 
 Tone map
   ``tmap_wr`` broadcasts a taken TMAP_DATA write (``we``, index and entry) to the copies. Its index is always the
