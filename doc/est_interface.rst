@@ -207,11 +207,13 @@ first.
 Channel sets
 ------------
 
-The channel pass of a packet starts when its set has been queued and the previous packet's channel pass has
-finished. It sends, for every data tone of the tone map in ascending tone order, ``N_ANT`` beats: column 0 to
-``N_ANT`` - 1 of the tone's smoothed channel estimate H, with the tone index and column index in TUSER and the
-packet's noise variance on every beat. TLAST is on the last beat of the last data tone. Only data tones are
-sent. A tone map without data tones sends no beat, and the set counts as sent when the channel pass ends.
+The channel pass of a packet starts when its set has been queued and the previous packet's channel pass has ended.
+A channel pass scans every tone of the band and then forms its packet's pilot constants, in about 50 + N_P cycles
+after its last tone. It ends when these are formed and its set's TLAST beat, if the set has one, has been accepted.
+It sends, for every data tone of the tone map in ascending tone order, ``N_ANT`` beats: column 0 to ``N_ANT`` - 1
+of the tone's smoothed channel estimate H, with the tone index and column index in TUSER and the packet's noise
+variance on every beat. TLAST is on the last beat of the last data tone. Only data tones are sent. A tone map
+without data tones sends no beat, and the set counts as sent when the channel pass ends.
 
 The TLAST beat of packet P + 1's set is not offered (``m_chan_tvalid_o`` stays low on it) before the last
 ``m_y`` beat of packet P has been accepted and P's context has been freed (below). The earlier beats of the set
@@ -234,10 +236,14 @@ releases P's vectors from the next cycle. With no commit in that window, P's vec
 that window is ignored. A set that sends no beat (no data tones) releases its packet when the channel pass ends. A data symbol of a
 tone map without data tones sends no ``m_y`` beat and does not count in SYMBOLS, although its pilot pass runs.
 
-A context is freed when the packet has ended and its last ``m_y`` beat has been accepted (with no data symbols:
-when it has ended and its set has been released). Between symbols of one packet ``m_y`` is idle for at most
-16 cycles when the next symbol is queued, its pilot pass is done and ``m_y_tready_i`` is high. The beats of
-``m_y`` are stable while ``m_y_tvalid_o`` is high and ``m_y_tready_i`` is low.
+A context is freed a few cycles after the last of these: the packet has ended, its set has been released, its
+channel pass has ended, and every data symbol queued for it has left. A symbol with data tones leaves when its last
+``m_y`` beat is accepted, and one without (a tone map without data tones) when its pilot pass ends. A packet
+without data symbols, or whose data symbols were all dropped, therefore holds its context after its set has been
+released until its channel pass has scanned the tones above its last data tone and formed its pilot constants.
+Between symbols of one packet ``m_y`` is idle for at most 16 cycles when the next symbol is queued, its pilot pass
+is done and ``m_y_tready_i`` is high. The beats of ``m_y`` are stable while ``m_y_tvalid_o`` is high and
+``m_y_tready_i`` is low.
 
 Latency
 -------
@@ -256,8 +262,8 @@ Requests that meet
 - A TMAP_DATA write is refused (PSLVERR, nothing changes, TMAP_INDEX unchanged) while a packet is held: from the
   edge that accepts a first-symbol beat of a packet that takes a context, until every context is free, every
   slot is free and no symbol is in progress at the input. A write at the edge where the last of these ends is
-  refused. The end of a packet's hold follows its last ``m_y`` beat by a few cycles of internal release, so
-  software repeats a refused write until it is taken.
+  refused. A packet's hold ends when its context is freed (Data vectors), so software repeats a refused write
+  until it is taken.
 - A CMD.CLOSE write while a symbol is in progress at the input ends the open packet after that symbol's TLAST
   beat (the symbol belongs to the packet). A write at the edge that accepts a symbol's first beat counts as made
   with that symbol in progress. Without a symbol in progress it ends the open packet at once.
