@@ -49,7 +49,8 @@ Top-level bench
 
 ``dv/unit/est_top`` drives ``dh_est_top`` alone. A packet generator (``est_top_gen.c``) builds the tone map
 (an 802.11ax 80 MHz style map at 1,024 tones with 996 used tones, 16 pilots at the 996-tone positions, DC and
-guard nulls marked as noise tones, and an 802.11n 20 MHz style map at 64 tones), HE-LTF training with
+guard nulls marked as noise tones, the same map with its 16 pilots spread evenly from subcarrier 34 to 469 on
+each side and only the guard nulls marked, and an 802.11n 20 MHz style map at 64 tones), HE-LTF training with
 L_k = +-1 over the P matrix, QAM data from BPSK to 1024-QAM, pilots with the programmed polarity, pattern,
 rotation and stream signs, a flat, three-tap or per-tone random channel, noise at a given SNR and a phase
 ramp with a growing slope and a random walk. It also writes raw symbols with random, zero or full-scale
@@ -186,6 +187,13 @@ Most tests run in the 64-tone build (``4x4_t64``) for speed. Seeds are fixed in 
        also ``2x2_t64`` and ``8x8_t64``)
    * - ``full_size``
      - the 802.11ax 80 MHz map at 1,024 tones with 256-QAM and a phase ramp (also ``8x8``)
+   * - ``context_reuse_no_data``
+     - at 1,024 tones with the spread pilots, one beat a cycle, both outputs ready and ``commit_i`` tied high,
+       two packets without data symbols and then one with a data symbol: the third packet takes context 0
+       once the first has freed it
+   * - ``context_reuse_discarded``
+     - the same map and pace with packets of 2 and 0 data symbols, one discarded after its first training
+       symbol, and one of 2: the last packet takes the context of the packet without data symbols
 
 Every test ends with STATUS, the counters, the LAST registers, TMAP_COUNT, TMAP_INDEX and ``irq_o``
 compared with the model after the traffic has drained.

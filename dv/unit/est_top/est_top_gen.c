@@ -23,6 +23,7 @@ extern "C" {
 #define MAP_EDGES 1    /* data up to both band edges and beside DC */
 #define MAP_RANDOM 2   /* random kinds */
 #define MAP_EMPTY 3    /* all null */
+#define MAP_SPREAD 4   /* MAP_STANDARD with its 1,024-tone pilots spread evenly, DC nulls not noise tones */
 
 /* Training styles */
 #define TRAIN_ALL 0    /* every used tone */
@@ -149,6 +150,7 @@ int est_gen_tmap(int style, int training, int noise, int pilots) {
     int used = 0;
     switch (style) {
       case MAP_STANDARD:
+      case MAP_SPREAD:
         used = sc >= -edge && sc <= edge && (sc < -dc || sc > dc);
         break;
       case MAP_EDGES:
@@ -168,14 +170,16 @@ int est_gen_tmap(int style, int training, int noise, int pilots) {
   want_pilots = pilots;
   if (style == MAP_EMPTY) {
     want_pilots = 0;
-  } else if (pilots < 0 && style == MAP_STANDARD) {
+  } else if (pilots < 0 && (style == MAP_STANDARD || style == MAP_SPREAD)) {
     static const int ax[8] = {24, 92, 158, 226, 266, 334, 400, 468};
+    static const int spread[8] = {34, 96, 158, 220, 283, 345, 407, 469};
     static const int ht[2] = {7, 21};
+    const int *offsets = style == MAP_SPREAD ? spread : ax;
     int i;
     if (N_TONES >= 1024) {
       for (i = 0; i < 8; i++) {
-        set_tone(half - ax[i], DH_EST_KIND_PILOT, 0, 0);
-        set_tone(half + ax[i], DH_EST_KIND_PILOT, 0, 0);
+        set_tone(half - offsets[i], DH_EST_KIND_PILOT, 0, 0);
+        set_tone(half + offsets[i], DH_EST_KIND_PILOT, 0, 0);
       }
     } else {
       for (i = 0; i < 2; i++) {
@@ -223,7 +227,7 @@ int est_gen_tmap(int style, int training, int noise, int pilots) {
         train = (next_random() & 1) ? DH_EST_TRAIN_PLUS : DH_EST_TRAIN_MINUS;
       }
     } else if (noise) {
-      is_noise = 1;
+      is_noise = style != MAP_SPREAD || k < half - dc || k > half + dc;
     }
     set_tone(k, kind, train, is_noise);
   }

@@ -8,6 +8,7 @@ package est_top_gen_pkg;
   parameter int MAP_EDGES = 1;
   parameter int MAP_RANDOM = 2;
   parameter int MAP_EMPTY = 3;
+  parameter int MAP_SPREAD = 4;
 
   // Training styles
   parameter int TRAIN_ALL = 0;

@@ -854,6 +854,77 @@ task automatic test_full_size();
   check_status();
 endtask
 
+// Context of a set, by its number since reset
+function automatic int context_of_set(input int index);
+  int ctx;
+  int tag;
+  int n_pilots;
+  int kbar;
+  int q_zero;
+  int inv_q;
+  int q_bits;
+  int nvar;
+  longint noise_sum;
+  int noise_count;
+  if (!dh_est_dpi_packet_info(
+          index, ctx, tag, n_pilots, kbar, q_zero, inv_q, q_bits, nvar, noise_sum, noise_count
+      ))
+    return -1;
+  return ctx;
+endfunction
+
+// Cycles of the packet openings and set TLAST beats, from the first opening, and the context of each set
+task automatic report_contexts();
+  string text = "MEASURE packets opened at cycles";
+  foreach (packet_opened_at[i])
+    text = {text, $sformatf(" %0d", packet_opened_at[i] - packet_opened_at[0])};
+  text = {text, ", set TLAST beats at"};
+  foreach (set_sent_at[i]) text = {text, $sformatf(" %0d", set_sent_at[i] - packet_opened_at[0])};
+  text = {text, ", contexts of the sets"};
+  for (int p = 0; p < dh_est_dpi_packets(); p++)
+    text = {text, $sformatf(" %0d", context_of_set(p))};
+  $display("%s", text);
+endtask
+
+// Two packets without data symbols, then one with a data symbol, back to back at one beat a cycle with
+// commit tied high. The third packet's first beat comes when context 0 is about to be freed, near the end
+// of the first packet's channel pass.
+task automatic test_context_reuse_no_data();
+  traffic_knobs(0, READY_HIGH, 100, READY_HIGH, 100);
+  commit_mode = COMMIT_TIED;
+  default_config();
+  setup_map(MAP_SPREAD, TRAIN_ALL, 1, -1);
+  packets(2, 0, MOD_16QAM, CHAN_TAPS, 30.0);
+  packets(1, 1, MOD_16QAM, CHAN_TAPS, 30.0, 3.0);
+  drain(50_000);
+  report_contexts();
+  check("packets opened", packet_opened_at.size(), 3);
+  check("second packet opened one training length after the first",
+        packet_opened_at[1] - packet_opened_at[0], N_LTF * N_TONES);
+  check("third packet in context 0", context_of_set(2), 0);
+  check_status();
+endtask
+
+// Packets of 2 and 0 data symbols, one discarded after its first training symbol, then one of 2, back to
+// back with commit tied high: the last packet takes the context of the packet without data symbols
+task automatic test_context_reuse_discarded();
+  traffic_knobs(0, READY_HIGH, 100, READY_HIGH, 100);
+  commit_mode = COMMIT_TIED;
+  default_config();
+  setup_map(MAP_SPREAD, TRAIN_ALL, 1, -1);
+  packets(1, 2, MOD_16QAM, CHAN_TAPS, 30.0, 3.0);
+  packets(1, 0, MOD_16QAM, CHAN_TAPS, 30.0);
+  est_gen_symbol(FLAG_TRAIN | FLAG_FIRST, tag_of(next_tag), RAW_RANDOM, FAULT_NONE, 0);
+  next_tag++;
+  packets(1, 2, MOD_16QAM, CHAN_TAPS, 30.0, 3.0);
+  drain(60_000);
+  report_contexts();
+  check("packets opened", packet_opened_at.size(), 4);
+  check("sets", dh_est_dpi_packets(), 3);
+  check("last packet in context 1", context_of_set(2), 1);
+  check_status();
+endtask
+
 // A register write, then a tone map write, at the edge that accepts a first-symbol beat
 task automatic same_edge_write(input logic [ADDR_W-1:0] addr, input logic [31:0] value,
                                input bit refused);
@@ -1007,6 +1078,8 @@ task automatic run_test(input string name);
     "timeout_same_edge": test_timeout_same_edge();
     "random_corner": test_random_corner();
     "full_size": test_full_size();
+    "context_reuse_no_data": test_context_reuse_no_data();
+    "context_reuse_discarded": test_context_reuse_discarded();
     "empty_map": test_empty_map();
     "pilot_counts": test_pilot_counts();
     "h_saturation": test_h_saturation();

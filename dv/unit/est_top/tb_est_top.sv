@@ -291,6 +291,8 @@ module tb_est_top;
   int fft_beats = 0;
   int ctx_waits = 0;
   int status_races = 0;
+  int packet_opened_at[$];
+  int set_sent_at[$];
 
   // Each half is copied to a signed variable first, because Verilator printed $signed of an indexed part
   // select as a wide unsigned value
@@ -341,6 +343,7 @@ module tb_est_top;
            ));
     end
     chan_beats++;
+    if (m_chan_tlast) set_sent_at.push_back(cycle);
     if (!chan_in_set && set_queued_at >= 0) begin
       if (cycle - set_queued_at > chan_latency_max) chan_latency_max = cycle - set_queued_at;
       set_queued_at = -1;
@@ -417,6 +420,7 @@ module tb_est_top;
     flags = dh_est_dpi_fft_beat(s_fft_tdata, 32'(s_fft_tuser), 32'(s_fft_tlast));
     if (flags & BEAT_CTX_HELD)
       fail("a first-symbol beat was accepted while its context was still held");
+    if (flags & BEAT_OPENS) packet_opened_at.push_back(cycle);
     if (dh_est_dpi_symbols() > symbols_before) symbol_queued_at[symbols_before] = cycle;
     if (chan_before == 0 && dh_est_dpi_chan_pending() > 0 && !chan_in_set) set_queued_at = cycle;
     fft_beats++;
