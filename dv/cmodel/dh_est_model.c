@@ -252,6 +252,7 @@ typedef struct {
   int busy;
   int ended;
   int set_queued; /* the packet's set has been queued */
+  int pass_ended; /* the channel pass has delivered the packet's constants to the pilot pass */
   int released;   /* the set's vectors may leave */
   int pending_y;  /* m_y beats queued and not yet accepted */
   int order;      /* opening order, to tell the older context */
@@ -371,10 +372,11 @@ static int count_kind(int kind) {
   return n;
 }
 
-/* Contexts */
+/* A context is freed when its packet has ended, its channel pass has ended, its set has been released and
+   its last m_y beat has been accepted */
 static void ctx_try_free(int c) {
   ctx_t *x = &m.ctx[c];
-  if (x->busy && x->ended && x->released && x->pending_y == 0) {
+  if (x->busy && x->ended && x->pass_ended && x->released && x->pending_y == 0) {
     x->busy = 0;
   }
 }
@@ -575,8 +577,12 @@ static void channel_pass(int c) {
     }
   }
 
+  /* The model runs the whole pass at once, so the pass ends here. The design ends it when the packet
+     constants reach the pilot pass, which can come after the set has been released, so the design never
+     frees a context before the model does. */
   x->packet = m.n_packets;
   x->set_queued = 1;
+  x->pass_ended = 1;
   if (m.n_packets == m.packets_capacity) {
     m.packets_capacity = m.packets_capacity ? 2 * m.packets_capacity : 64;
     m.packets = realloc(m.packets, (size_t)m.packets_capacity * sizeof(*m.packets));
