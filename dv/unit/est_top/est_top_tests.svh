@@ -803,7 +803,7 @@ task automatic test_random_mix();
   default_config();
   setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
   for (int round = 0; round < rounds; round++) begin
-    int choice = est_gen_random(12);
+    int choice = est_gen_random(14);
     case (choice)
       0: begin
         configure(est_gen_random(32), 1 + est_gen_random(32'h7FFF_FFFF), est_gen_random(65536),
@@ -832,6 +832,22 @@ task automatic test_random_mix();
       6:
       traffic_knobs(est_gen_random(50), est_gen_random(3), 10 + est_gen_random(90), est_gen_random(3
                     ), 5 + est_gen_random(95));
+      7: begin
+        // Packets without data symbols, then one with data, which takes a context that one of them held
+        packets(2 + est_gen_random(2), 0, MOD_QPSK, est_gen_random(3));
+        packets(1, 1 + est_gen_random(3), est_gen_random(6), est_gen_random(3),
+                10.0 + est_gen_random(30), est_gen_random(20) - 10.0, 0.01, 0.5);
+      end
+      8: begin
+        // Every data symbol malformed and dropped, so the packet has no data
+        int count = 1 + est_gen_random(3);
+        packets(1, 0, MOD_QPSK, est_gen_random(3));
+        for (int n = 0; n < count; n++) begin
+          int fault = 1 + est_gen_random(4);
+          int position = est_gen_random(fault == FAULT_TLAST_EARLY ? N_TONES - 1 : N_TONES);
+          est_gen_symbol(0, 0, RAW_RANDOM, fault, position);
+        end
+      end
       default:
       packets(1, est_gen_random(6), est_gen_random(6), est_gen_random(3), 10.0 + est_gen_random(30),
               est_gen_random(20) - 10.0, 0.01, 0.5);
