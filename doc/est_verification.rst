@@ -24,10 +24,13 @@ window. It keeps two queues of expected output beats and answers the two orderin
   and constants, the pilot values with polarity and rotation, both CORDIC modes, the phase and slope loop and
   the rotation of the data tones, with every saturation counted.
 
-The state that depends on cycles alone (how long after its last beat a context is released, the edge of a
-STATUS event) is not modelled, so the top-level bench compares STATUS, the counters and ``irq_o`` only after
-the traffic has drained, and writes the tone map only where the model and the specification agree that the
-estimator is idle or holds a packet.
+The model frees a context by the interface specification's rule. It has no cycle timing, so a packet's
+channel pass ends where the model computes the packet's set, and the model never frees a context later than
+the design does. The state that depends on cycles alone (how many cycles the design takes to free a context,
+the edge of a STATUS event) is not modelled, so the top-level bench compares STATUS, the counters and
+``irq_o`` only after the traffic has drained, fails a first-symbol beat only while the model still holds its
+context, and writes the tone map only where the model and the specification agree that the estimator is idle
+or holds a packet.
 
 The unit bench ``dv/unit/est_cmodel`` runs the model's self-test in every build. It checks:
 
@@ -183,7 +186,8 @@ Most tests run in the 64-tone build (``4x4_t64``) for speed. Seeds are fixed in 
      - a map without data tones (sets and symbols without beats), then a map with pilots but no data tones
    * - ``random_mix``
      - 40 random rounds of packets, faults, settings, closes, commit styles and output pacing (three seeds,
-       also ``2x2_t64`` and ``8x8_t64``)
+       also ``2x2_t64`` and ``8x8_t64``). Among the packets are runs of two or three without data symbols
+       followed by one with data, and packets whose data symbols are all malformed.
    * - ``full_size``
      - the 802.11ax 80 MHz map at 1,024 tones with 256-QAM and a phase ramp (also ``8x8``)
 
