@@ -252,7 +252,7 @@ typedef struct {
   int busy;
   int ended;
   int set_queued; /* the packet's set has been queued */
-  int pass_ended; /* the channel pass has delivered the packet's constants to the pilot pass */
+  int pass_ended; /* the channel pass has formed the packet's pilot constants */
   int released;   /* the set's vectors may leave */
   int pending_y;  /* m_y beats queued and not yet accepted */
   int order;      /* opening order, to tell the older context */
@@ -577,9 +577,9 @@ static void channel_pass(int c) {
     }
   }
 
-  /* The model runs the whole pass at once, so the pass ends here. The design ends it when the packet
-     constants reach the pilot pass, which can come after the set has been released, so the design never
-     frees a context before the model does. */
+  /* The model forms the pilot constants at once, so the channel pass ends here but for its set's TLAST beat,
+     which the release waits for. The design forms them about 50 + N_P cycles after the pass's last tone,
+     which can come after the release, so it never frees a context before the model does. */
   x->packet = m.n_packets;
   x->set_queued = 1;
   x->pass_ended = 1;
