@@ -10,7 +10,8 @@ zero channel and a saturated y over weak and ordinary channels through the integ
 R-18). The table keeps each finding, the fix
 that the specification now carries, and the test or run that covers it. The channel estimator's plan was
 reviewed the same way before its design, by a reviewer given the requirements, the plan and the detector's
-interface specification (ER-1 to ER-5). Release 1.1's three changes to the detector's arithmetic (R-19 to
+interface specification (ER-1 to ER-5). A later change to when the estimator frees a per-packet context was
+reviewed the same way against the RTL (ER-11 and ER-12). Release 1.1's three changes to the detector's arithmetic (R-19 to
 R-21) answer faults that its own tests and runs had shown, and each is listed with the test that now covers
 it.
 
@@ -232,3 +233,33 @@ it.
        waits while the next context is held.
      - ``est_top/three_in_flight`` and ``est_e2e/e2e_backpressure`` (3,447 cycles of a first-symbol beat
        waiting for a context, every beat checked)
+   * - ER-11
+     - 4x4 at 1,024 tones with 16 pilots, ``commit_i`` tied high and both outputs ready. Packets A and B of four
+       training symbols and no data symbol arrive back to back, then C with one data symbol. A's set is released
+       two cycles after its TLAST, so the data pass frees context 0 while A's channel pass still forms its pilot
+       constants. C takes context 0, A's constants arrive five cycles later and mark C's pilot references
+       valid, and C's data symbol is corrected from A's constants and a half-written pilot table, so every
+       ``m_y`` beat of C is turned by a few degrees. With data tones that end early in the band, A's last pilot
+       references land in C's context too. Packets of 2, 0, one discarded after a training symbol and 2 data
+       symbols fail the same way, as does a packet whose data symbols are all dropped as malformed.
+     - high
+     - A context stays taken until its packet's channel pass has ended. The pilot pass lets an end marker
+       through to the data pass only once its context's constants have arrived, so a first-symbol beat that
+       needs the context waits on ``s_fft`` (11 cycles in the case above). Assertions check that a channel
+       pass's context is held from the queueing of its training group to the end of the pass, and that a
+       context gets its constants once per take.
+     - ``est_top/context_reuse_no_data`` and ``est_top/context_reuse_discarded`` (every beat against the
+       model), the packets without data symbols and with only malformed data symbols in ``random_mix``, and
+       ``est_top/no_data_packet``, in which the pass assertion fires without the fix
+   * - ER-12
+     - The fix of ER-11 holds a packet without data symbols for longer than the 50 + N_P cycles after its set's
+       TLAST that it was costed at. With data tones ending at tone 400 (the 16 pilots kept), ``m_chan`` at the
+       detector's pace and ``commit_i`` tied high, the channel pass still scans tones 401 to 1023 after the
+       TLAST, so the context is freed and a waiting first-symbol beat taken about 800 cycles later than without
+       the fix. The 2x2 and 8x8 builds have slots to spare, so there it shows without a discarded packet.
+     - low
+     - None in the RTL, because only the input waits and the wait is bounded by one channel pass. The interface
+       specification states that such a packet holds its context until its channel pass has scanned the tones
+       above its last data tone and formed its constants.
+     - not covered by a test, because the bench checks only that no first-symbol beat is taken while the model
+       holds its context, and the model frees a context when its set is released
