@@ -100,8 +100,8 @@ Every figure names the make target that measured it. Targets are the requirement
 | Mutants killed (detector) | 30 rows, at most 2 waived | 30 of 30 live rows killed, none waived, every row in the simulator after a passing control run of its test; M34 by the new square-root unit test | `make mutants` (in `make ci`) |
 | Line and branch coverage of rtl/ (detector) | 90% each | 99.2% of lines (2,490 of 2,509) and 96.7% of branches (526 of 544) over the whole design; the top level alone reaches 99.2% and 96.5%; per-unit table in the CI log | `make coverage` (in `make ci`) |
 | Test plan's cover points | every bin hit | 82 of 82 bins hit, 81 at the top level; a saturated child metric (`metric_cg`) is reached only by the child generator's unit tests since metrics became relative and 28 bits wide; the RTL's 10 cover properties hit | `make coverage` (in `make ci`) |
-| Layout, unit by unit at full size, 600 MHz at WC and BC | every net routed, no DRC, no negative setup or hold slack | On the release 1.0 RTL: 10 of 10 units pass. All ten: every net routed, 0 router DRC violations, worst setup slack 4.7 ps at WC (tree layer 0) and 103.0 ps at BC, worst hold slack 55.7 ps at WC and 12.6 ps at BC (channel store); 1,162,035 cells and 257,747 um^2 in all (table below) | `make pnr` |
-| Routed units equal to their RTL | proved (exit 0) | On the release 1.0 RTL: 10 of 10 routed units of the layout table proved (exit 0), with the glue: the four tree layers (58,168 to 226,608 cells, up to 145 s and 4.1 GB each), soft output, rotation, the channel store with its 40 macros at their pins, the output buffer, the small units, and the channel preprocessor (194,689 cells, 132 s, peak 3.7 GB) | `make equiv` |
+| Layout, unit by unit at full size, 600 MHz at WC and BC | every net routed, no DRC, no negative setup or hold slack | On the release 1.0 RTL: 10 of 10 units pass. All ten: every net routed, 0 router DRC violations, worst setup slack 4.7 ps at WC (tree layer 0) and 103.0 ps at BC, worst hold slack 55.7 ps at WC and 12.6 ps at BC (channel store); 1,162,035 cells and 257,747 um^2 in all (table below). The output buffer and the small units, the only units with chip pins, pass again on the present RTL with the chip outputs' hold check: worst hold slack at a chip output 42.9 ps and 11.9 ps at BC | `make pnr` |
+| Routed units equal to their RTL | proved (exit 0) | On the release 1.0 RTL: 10 of 10 routed units of the layout table proved (exit 0), with the glue: the four tree layers (58,168 to 226,608 cells, up to 145 s and 4.1 GB each), soft output, rotation, the channel store with its 40 macros at their pins, the output buffer, the small units, and the channel preprocessor (194,689 cells, 132 s, peak 3.7 GB). The routed output buffer and small units of the present RTL and constraints are proved too (2 s and 1 s) | `make equiv` |
 | Synthesized top equal to the RTL | proved (exit 0) | not proved (release 1.0 RTL): the check of the whole 868,349-cell netlist of the RTL before the preprocessor's last change ended undecided (exit 2) after 42 minutes, short of memory at a 6 GB budget, and again after 2,991 s at a 12 GB budget (peak 9.4 GB, the same job run by hand); the top's glue between the units, with every unit a black box, is proved (3,677 cells, exit 0) | `make equiv` |
 | Synthesized top from X: control outputs known after reset | all seven known | on the release 1.0 netlist: all seven known for 64 cycles after release on the 867,959-cell netlist (s_y_tready_o, s_chan_tready_o and pready_o 1, the others 0), 8 s | `make gatesim` |
 | Synthesized top in a top-level test | passes | on the release 1.0 netlist: `smoke_qpsk_k4` passes on the 867,959-cell netlist, every beat checked against the model, 11 s | `make gatesim` |
@@ -176,7 +176,13 @@ preprocessor (20.4 ps in its layout after its last RTL change), and stays positi
 
 The units whose RTL changed for release 1.1 were laid out again from the same config and SDC (`make pnr`
 on clean snapshots of the present RTL, two units at a time with two cores each). Tree layers 1 and 0
-were not run.
+were not run. The output buffer and the small units, the only units with chip pins, were laid out again on
+the present RTL once the SDC gave chip outputs their negative minimum delay, which asks each chip output to
+hold 83.4 ps after the edge. The other units have no chip pins, so that change leaves their constraints as
+they were. At BC the worst chip output keeps 42.9 ps of hold slack in the output buffer (`m_llr_tdata_o`)
+and 11.9 ps in the small units (`s_chan_tready_o`, whose path from `start_allowed_i` has 17.0 ps of setup
+slack at WC, so hold repair stopped short of its 40 ps margin). Synthesis does not time hold, so these two
+layouts are where the chip pins' hold budget is checked.
 
 | Unit (release 1.1 RTL) | Cells | Area (um^2) | Setup WNS WC / BC (ps) | Hold worst WC / BC (ps) | DRC | Unrouted | Result | Proved equal to RTL |
 |---|---|---|---|---|---|---|---|---|
@@ -186,6 +192,8 @@ were not run.
 | Tree layer 3 (root) | 69,565 | 9,081 | 16.6 / 112.1 | 86.5 / 22.6 | 0 | 0 | PASS | yes (70 s) |
 | Channel preprocessor | 199,548 | 25,846 | 34.4 / 122.5 | 84.3 / 21.9 | 0 | 0 | PASS | yes (278 s, 3.2 GB) |
 | Tree layer 2 | 275,401 | 34,046 | 6.2 / 104.0 | 73.5 / 19.1 | 0 | 0 | PASS | not finished (stopped after 7 minutes) |
+| Output buffer (7 macros) | 12,672 | 2,090 | 16.1 / 113.3 | 69.1 / 34.9 | 0 | 0 | PASS | yes (2 s) |
+| Small units (reset, registers, both ingresses) | 6,648 | 799 | 11.0 / 111.2 | 67.6 / 11.9 | 0 | 0 | PASS | yes (1 s) |
 
 The table that follows is release 1.0's.
 
@@ -270,7 +278,7 @@ Every figure names the make target that measured it. Targets are the plan's figu
 | Channel MSE of the bit-exact model against the float model, 10 / 20 / 30 dB | within 0.2 dB | -17.652 / -27.618 / -37.302 dB against -17.652 / -27.618 / -37.303 dB, at most 0.0003 dB apart; 24 packets | `make accuracy-est-mse` |
 | 16-QAM SNR for SER 1e-2 through the estimator and the detector, against the detector with the true channel and no phase error, 10 degrees a symbol, 40 ppm, 1 degree rms phase noise | at most 1.5 dB | 0.77 dB (paired 95% interval 0.73 to 0.81 dB), 21.75 against 20.97 dB, 12 packets of 300 data symbols on 980 tones, impairments on the data symbols; with the impairments through the training symbols too, the estimator never reaches 1e-2 (known issues) | `make accuracy-est-ser` |
 | The same with slope tracking off | misses | SER 0.85 at 23 and 30 dB | `make accuracy-est-ser` |
-| Clock, ASAP7 slow corner, whole estimator (4x4, 1,024 tones) | 600 MHz (1,667 ps) | missed: worst slack -154 ps by ideal clocks, at the ingress's tone-map prefetch from `s_fft_tuser_i`; the layout estimate meets the clock by 37 ps; 223,675 cells, 51,002 flops, 122,561 um^2 with the slot and output macros (before the two rounds of pipelining: -159 ps) | `make synth TOP=dh_est_top SYNTH_FILELIST=rtl/est_build_4x4.f` |
+| Clock, ASAP7 slow corner, whole estimator (4x4, 1,024 tones) | 600 MHz (1,667 ps) | missed: worst slack -113 ps by ideal clocks, at the pilot pass's CORDIC input select; the layout estimate meets the clock by 46 ps; 224,000 cells, 51,002 flops, 122,592 um^2 with the slot and output macros (before the two rounds of pipelining: -159 ps) | `make synth TOP=dh_est_top SYNTH_FILELIST=rtl/est_build_4x4.f` |
 | Mutants (the estimator's own table) | 30 rows, at most 2 waived | not yet in CI: 30 live rows, 23 killed, 7 survived, none waived (2 more retired as not building) | `make mutants-est` (not yet in `make ci`) |
 
 ### Known issues of the estimator
@@ -283,12 +291,14 @@ Every figure names the make target that measured it. Targets are the plan's figu
   `back_to_back` in every build fails on them and is listed in `dv/scripts/known_failures.txt`.
 - In the 64-tone test builds a symbol's 52 data tones take less time than the next symbol's pilot pass, so
   consecutive symbols are up to 20 idle cycles apart there (target 16). At 1,024 tones the gap is 1 cycle.
-- Timing: `make synth` of the whole estimator misses 600 MHz by 154 ps by ideal clocks (the layout estimate
-  meets it by 37 ps). The failing paths are the ingress's tone-map prefetch from `s_fft_tuser_i` (-154 ps)
-  and its data queue fill count (-73 ps), the pilot pass's slope gain and correlation products (-66 and
-  -48 ps), the data pass's slope products (-43 ps), the CORDIC's direction registers (-37 ps) and the
-  channel pass's saturation flag (-15 ps). Synthesis builds every adder as a ripple chain, so adds past about
-  22 bits need splitting. The estimator has not been laid out.
+- Timing: `make synth` of the whole estimator misses 600 MHz by 113 ps by ideal clocks (the layout estimate
+  meets it by 46 ps), with 169 failing endpoints. The failing paths are the pilot pass's CORDIC input select,
+  driven by `r3_valid_q` over 52 pins, into the CORDIC's first x register (-113 ps) and its direction
+  registers (-108 to -50 ps), the ingress's tone-map prefetch from `paddr_i` (-92 ps), the pilot pass's slope
+  gain product (-48 ps), the data pass's commit wait counter from `s_fft_tuser_i` (-47 ps), the pilot
+  correlation products (-33 ps) and the data pass's rotation sums and products (-29 and -25 ps). Synthesis
+  builds every adder as a ripple chain, so adds past about 22 bits need splitting. The estimator has not been
+  laid out, so the 5% hold budget at its pins is not checked yet (synthesis does not time hold).
 - The estimator takes each tone's phase as constant over the training symbols (algorithm specification, LS
   estimate). With the plan's carrier offset, sampling offset and phase noise running through the training
   symbols as well, H carries the mean phase of the training, the pilot references the phase of training
@@ -316,16 +326,17 @@ Every figure names the make target that measured it. Targets are the plan's figu
 
 Each line is a missed target, a weakness or a step not yet run, with its reason.
 
-- Release 1.1 sign-off is not complete, so VERSION still reads 1.0. Of the units whose RTL changed, `make pnr` laid out the channel
-  preprocessor, rotation, soft output and tree layers 3 and 2 again (table below): each passes at both
-  corners with every net routed and no DRC, and each but tree layer 2, whose proof was stopped unfinished,
-  is proved equal to its RTL (`make equiv`). The channel store, now with 32 macros, misses setup at WC by
-  86.0 ps, on its write address, which comes from the preprocessor through the load/look-up select straight
-  to every macro of a bank spread across the die, and by 56.1 ps on `rsp_err_o`, whose flop also gates the
-  record and the events. Registering the write port inside the store and giving `rsp_err_o` its own flop
-  would remove both; not done. Tree layers 1 and 0 were not laid out again, and the whole top, the glue and
-  the gate-level runs were not repeated. The layout table
-  below, the equivalence of the routed units and the gate-level runs are those of release 1.0.
+- Release 1.1 sign-off is not complete, so VERSION still reads 1.0. Of the units whose RTL changed, `make pnr`
+  laid out the channel preprocessor, rotation, soft output and tree layers 3 and 2 again (table below): each
+  passes at both corners with every net routed and no DRC, and each but tree layer 2, whose proof was stopped
+  unfinished, is proved equal to its RTL (`make equiv`). The channel store, now with 32 macros, misses setup
+  at WC by 86.0 ps, on its write address, which comes from the preprocessor through the load/look-up select
+  straight to every macro of a bank spread across the die, and by 56.1 ps on `rsp_err_o`, whose flop also
+  gates the record and the events. Registering the write port inside the store and giving `rsp_err_o` its own
+  flop would remove both; not done. Tree layers 1 and 0 were not laid out again, and the whole top, the glue
+  and the gate-level runs were not repeated. The output buffer and the small units were laid out and proved
+  again with the chip outputs' hold check, and pass. The release 1.0 layout table, the equivalence of the
+  other routed units and the gate-level runs are those of release 1.0.
 - Timing of the whole top in synthesis: 600 MHz is missed at the slow corner by 33 ps by the synthesis
   tool's layout estimate and by 215 ps by ideal clocks with fan-out wires (`make synth` on the present RTL
   branch), where each unit of release 1.0 met it in its own layout. The sorter's 124-pin `slot_q` net of
