@@ -269,7 +269,7 @@ Every figure names the make target that measured it. Targets are the plan's figu
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Every `m_chan` and `m_y` beat equal to the bit-exact C model's | every beat of every test | every beat of the 53 top-level tests of `est_top` (2x2, 4x4 and 8x8, 64 and 1,024 tones) and of the 7 end-to-end tests, in Verilator, apart from the 4 listed `back_to_back` failures, which fail on idle cycles, not on values; the simulator ran them by hand outside the runner before the last timing round (46 of 50 then, the same 4 failing) and 29 of them after it | `make test` (`est_top`, `est_e2e`) |
+| Every `m_chan` and `m_y` beat equal to the bit-exact C model's | every beat of every test | every beat of the 55 top-level tests of `est_top` (2x2, 4x4 and 8x8, 64 and 1,024 tones) and of the 7 end-to-end tests, in Verilator, apart from the 4 listed `back_to_back` failures, which fail on idle cycles, not on values; the simulator ran them by hand outside the runner before the last timing round (46 of 50 then, the same 4 failing) and 29 of them after it, and on the present RTL the 8 runs of `random_mix`, `no_data_packet` and the two `context_reuse` tests, all passing | `make test` (`est_top`, `est_e2e`) |
 | `s_fft` beats while a slot is free | 1 per cycle | 1 per cycle; no `s_fft` stall with back-to-back packets at the detector's symbol rate and both outputs at its pace, 1,024 tones, in the 2x2, 4x4 and 8x8 builds | `make test` (`detector_pace_full`, `detector_pace_2x2_full`, `detector_pace_8x8_full`) |
 | `m_chan` beats while ready | 1 per cycle | missed: 3,920 beats in 3,990 cycles per set (4x4, 1,024 tones), idle for `N_ANT` cycles at each pilot tone and up to 2 at null tones | `make test` (`back_to_back_full`, a listed known failure) |
 | `m_y` vectors while ready | 1 per cycle, at most 16 idle cycles between symbols | 1 per cycle within a symbol; 1 idle cycle between symbols at 1,024 tones, 20 in the 64-tone test build | `make test` (`back_to_back_full`, `back_to_back`) |
@@ -316,6 +316,16 @@ Every figure names the make target that measured it. Targets are the plan's figu
 - The plan's proofs of the slot and context allocator and of the two ordering rules (SymbiYosys at small
   N_SLOTS) are not written yet. The allocator, the contexts and both ordering rules are checked by
   assertions in the RTL and by the benches' own checks in every test.
+- A packet without data symbols, or whose data symbols were all dropped, holds its context after its set has
+  been released until its channel pass has scanned the tones above its last data tone and formed its pilot
+  constants (interface specification, Data vectors), so a first-symbol beat that needs that context waits on
+  `s_fft`. In `context_reuse_no_data` (80 MHz map, `commit_i` high, both outputs ready) the third packet's
+  first beat waits 11 cycles (`make test`). With data tones ending early in the band the wait grows by the
+  scan of the remaining tones (design review ER-12). Packets with data symbols are not affected, and the
+  full-size tests at the detector's pace still show no `s_fft` stall.
+- The top-level bench fails a first-symbol beat only while the model holds its context, and the model frees
+  a context as soon as its set is released, so no test checks how long the design holds a context after
+  that. For the same reason tests write the tone map only after a drain that outlasts that hold.
 - The estimator's benches run in Verilator in `make test`. The simulator ran the top-level and end-to-end
   tests by hand, outside the runner. The end-to-end tests run in the 64-tone 4x4 build only, because every
   other build carries a detector build of its own.
