@@ -402,10 +402,16 @@ module tb_est_e2e;
   always @(negedge det_rst_n) det_reset_state();
   always @(negedge est_rst_n) dh_est_dpi_reset();
 
+  // Each half is copied to a signed variable first, because Verilator printed $signed of an indexed part
+  // select as a wide unsigned value
   function automatic string samples_text(input logic [SAMPLES_W-1:0] s);
     string t = "";
+    logic signed [15:0] re;
+    logic signed [15:0] im;
     for (int r = 0; r < N_ANT; r++) begin
-      t = {t, $sformatf(" (%0d,%0d)", $signed(s[32*r+:16]), $signed(s[32*r+16+:16]))};
+      re = s[32*r+:16];
+      im = s[32*r+16+:16];
+      t  = {t, $sformatf(" (%0d,%0d)", re, im)};
     end
     return t;
   endfunction
