@@ -191,12 +191,14 @@ The ordering point is the commit of a set, signalled by ``chan_commit_o``:
    accepted before that cycle uses the previous set. Every output beat carries the bank it used in
    ``m_llr_tuser_o[28]``, which is the active bank at acceptance (bank 1 after reset, so the first set
    loads into bank 0).
-4. ``s_chan_tready_o`` is low from the TLAST beat through the commit cycle, and after the commit for as long as any
-   accepted vector tagged with the bank that the next set would overwrite has not yet read the store (at
-   most 8 cycles).
-5. ``s_chan_tready_o`` paces the input to one tone every ``CHAN_II`` cycles: after the column-0 beat of a tone
-   is accepted, the next column-0 beat is accepted no earlier than ``CHAN_II`` cycles later. Beats within a
-   tone may come on consecutive cycles.
+4. ``s_chan_tready_o`` is low from the cycle after the TLAST beat through the commit cycle, and after the
+   commit for as long as any accepted vector tagged with the bank that the next set would overwrite has not
+   yet read the store (at most 8 cycles).
+5. ``s_chan_tready_o`` paces the input to one tone every ``CHAN_II`` cycles. The next column-0 beat is
+   accepted no earlier than ``CHAN_II`` cycles after the previous column-0 beat, that of a dropped tone
+   included, and no earlier than ``CHAN_II`` - ``N_ANT`` + 1 cycles after the last beat of the latest written
+   tone. From the later of the two, ``s_chan_tready_o`` is high for a column-0 beat unless rule 4 holds it
+   low. Beats of the other columns are not paced, so beats within a tone may come on consecutive cycles.
 
 A vector issued during a set load therefore never waits for the set. The s_y input is never held low
 because of a channel set.
@@ -276,8 +278,9 @@ Registers
 The APB4 completer has no wait states (``pready_o`` is high in every access phase outside reset). Addresses
 are byte addresses of 32-bit registers. ``pstrb_i`` and ``pprot_i`` are ignored, so every write writes the
 whole register, and bits outside a register's fields are ignored. Addresses are decoded in full, so an
-unaligned address is unmapped. A write to an unmapped or read-only address, and a write of an illegal value, completes with
-``pslverr_o`` high and changes nothing. A read of an unmapped address returns zero with ``pslverr_o`` high.
+unaligned address is unmapped. A write to an unmapped or read-only address, and a write of an illegal value,
+completes with ``pslverr_o`` high and changes nothing. A read of an unmapped address returns zero with
+``pslverr_o`` high. A read returns the register's value in the cycle of its access phase.
 
 .. list-table::
    :header-rows: 1
@@ -306,8 +309,8 @@ unaligned address is unmapped. A write to an unmapped or read-only address, and 
      - MODULATION
      - RW
      - 0
-     - [4s+3:4s] modulation of stream s: 0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM, other codes illegal;
-       bits for streams at or above N_ANT must be written as zero
+     - [4s+3:4s] modulation of stream s: 0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM, other codes illegal.
+       A nonzero field for a stream at or above N_ANT is illegal.
    * - 0x014
      - K
      - RW
@@ -347,8 +350,10 @@ unaligned address is unmapped. A write to an unmapped or read-only address, and 
      - BANK_STATE
      - RO
      - 0x1
-     - [0] active bank, [1] a set is active, [2] a set is loading (first beat to TLAST beat), [3] a
-       commit is pending (TLAST beat to commit)
+     - [0] active bank, [1] a set is active, [2] a set is loading, [3] a commit is pending. [2] is set one
+       edge after the edge that accepts a set's first beat, unless that beat has TLAST. [2] is cleared and
+       [3] set one edge after the edge that accepts its TLAST beat. [0] and [1] take their new values and [3]
+       is cleared at the edge that begins the ``chan_commit_o`` cycle.
    * - 0x040
      - VEC_IN
      - RO
@@ -379,9 +384,9 @@ Unused bits read as zero. Counters are 32 bits and wrap.
 
 STATUS bits are set by events and cleared by writing one. When an event and a write of one to the same bit
 meet in one cycle, the bit stays set. An event sets its bit at the edge that registers it: SET_COMMIT at the
-edge that ends the ``chan_commit_o`` cycle, a channel bit at the edge after the beat that causes it, and a
-vector error's bit three edges after the vector's acceptance. A write of one that completes between the
-cause and that edge clears only what was set before, and the event then sets the bit.
+edge that ends the ``chan_commit_o`` cycle, a channel bit one edge after the edge that accepts the beat that
+causes it, and a vector error's bit three edges after the vector's acceptance. A write of one that completes
+between the cause and that edge clears only what was set before, and the event then sets the bit.
 
 .. list-table::
    :header-rows: 1

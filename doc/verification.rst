@@ -128,7 +128,7 @@ events of the same edge. Two cases fall outside what it can judge, so the other 
 ``status_races`` checks them against the interface specification on its own, for every offset it tries. First, a clear that completes at the
 edge of a commit must leave SET_COMMIT set (the specification's rule for an event and a clear that meet),
 where the scoreboard expects it clear. Second, the interface specification sets a vector error's bit three
-edges after the vector's acceptance and a channel bit one edge after the beat, where the scoreboard sets
+edges after the vector's acceptance and a channel bit one edge after the beat's, where the scoreboard sets
 both at the port edge, so a clear that completes in between leaves the bit set in the RTL and clear in the
 scoreboard.
 
