@@ -236,14 +236,16 @@ releases P's vectors from the next cycle. With no commit in that window, P's vec
 that window is ignored. A set that sends no beat (no data tones) releases its packet when the channel pass ends. A data symbol of a
 tone map without data tones sends no ``m_y`` beat and does not count in SYMBOLS, although its pilot pass runs.
 
-A context is freed a few cycles after the last of these: the packet has ended, its set has been released, its
-channel pass has ended, and every data symbol queued for it has left. A symbol with data tones leaves when its last
-``m_y`` beat is accepted, and one without (a tone map without data tones) when its pilot pass ends. A packet
-without data symbols, or whose data symbols were all dropped, therefore holds its context after its set has been
-released until its channel pass has scanned the tones above its last data tone and formed its pilot constants.
-Between symbols of one packet ``m_y`` is idle for at most 16 cycles when the next symbol is queued, its pilot pass
-is done and ``m_y_tready_i`` is high. The beats of ``m_y`` are stable while ``m_y_tvalid_o`` is high and
-``m_y_tready_i`` is low.
+A context is freed at most 7 cycles after the last of these: the packet has ended, its set has been released,
+its channel pass has ended, every data symbol queued for it has left, and the previous packet's context has
+been freed. A symbol with data tones leaves when its last ``m_y`` beat is accepted. A symbol without (a tone
+map without data tones) leaves when its pilot pass ends. That pass starts once the symbol has been queued, its
+packet's channel pass has ended and the previous symbol's pass has derotated its pilots, and takes about 125
+cycles with 16 pilot tones. A packet without data symbols, or whose data symbols were all dropped, therefore
+holds its context after its set has been released until its channel pass has scanned the tones above its last
+data tone and formed its pilot constants. Between symbols of one packet ``m_y`` is idle for at most 16 cycles
+when the next symbol is queued, its pilot pass is done and ``m_y_tready_i`` is high. The beats of ``m_y`` are
+stable while ``m_y_tvalid_o`` is high and ``m_y_tready_i`` is low.
 
 Latency
 -------
@@ -263,7 +265,9 @@ Requests that meet
   edge that accepts a first-symbol beat of a packet that takes a context, until every context is free, every
   slot is free and no symbol is in progress at the input. A write at the edge where the last of these ends is
   refused. A packet's hold ends when its context is freed (Data vectors), so software repeats a refused write
-  until it is taken.
+  until it is taken. For a packet whose data symbols send ``m_y`` beats, a write is taken from the 8th edge
+  after the later of the packet's end and the acceptance of its last ``m_y`` beat, when no other packet is held
+  and no symbol is in progress at the input.
 - A CMD.CLOSE write while a symbol is in progress at the input ends the open packet after that symbol's TLAST
   beat (the symbol belongs to the packet). A write at the edge that accepts a symbol's first beat counts as made
   with that symbol in progress. Without a symbol in progress it ends the open packet at once.
@@ -299,6 +303,7 @@ are ignored on write. A write to an unmapped or read-only address, and a write o
 with ``pslverr_o`` high and changes nothing. A read of an unmapped address returns zero with ``pslverr_o`` high.
 An address that is not a multiple of four is unmapped. A register write takes effect at the edge that completes
 its access phase.
+A read returns the register's value in the cycle of its access phase.
 
 .. list-table::
    :header-rows: 1
@@ -364,7 +369,9 @@ its access phase.
      - COMMIT_TIMEOUT
      - RW
      - 256
-     - [15:0] cycles to wait for ``commit_i`` after a set's TLAST; 0 is illegal
+     - [15:0] cycles to wait for ``commit_i`` after a set's TLAST; 0 is illegal. It must be at least the
+       consumer's commit latency in edges after the TLAST edge. With the 8x8 detector, write at least 321
+       before the first packet.
    * - 0x02C
      - TMAP_INDEX
      - RW

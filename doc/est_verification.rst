@@ -240,21 +240,23 @@ at 1,024 tones comes from ``detector_pace_full``, ``detector_pace_2x2_full`` and
      - 0
    * - idle ``m_chan`` cycles within a set
      - 0
-     - ``N_ANT`` at every pilot tone (failing)
-     - 4 at every pilot tone and up to 2 at null tones (failing)
+     - ``N_ANT`` at every pilot tone and 1 at the DC tone (failing)
+     - 4 at every pilot tone and 6 at the five DC tones (failing)
    * - ``s_fft`` stall cycles at the detector's pace
      - 0
      - 0 (4x4, 8x8)
      - 0 (2x2, 4x4 and 8x8 at 1,024 tones)
 
 Every other test passes in both simulators. The four ``back_to_back`` tests are listed in
-``dv/scripts/known_failures.txt`` for the idle ``m_chan`` cycles at pilot tones.
+``dv/scripts/known_failures.txt`` for the idle ``m_chan`` cycles at pilot and null tones.
 
 Not covered
 -----------
 
 A TMAP_DATA write at the very edge where the estimator stops holding a packet is not placed, because that edge
-depends on how long the RTL takes to release the last context after the last ``m_y`` beat. The accuracy
+depends on how long the RTL takes to release the last context after the last ``m_y`` beat. No test checks the
+interface specification's bound on it either (a write taken from the 8th edge after the later of the packet's
+end and its last ``m_y`` beat), nor the 7-cycle bound on freeing a context. The accuracy
 targets against the float model and the end-to-end tests with the detector attached are outside this bench.
 
 End-to-end bench
