@@ -271,7 +271,7 @@ Every figure names the make target that measured it. Targets are the plan's figu
 |---|---|---|---|
 | Every `m_chan` and `m_y` beat equal to the bit-exact C model's | every beat of every test | every beat of the 55 top-level tests of `est_top` (2x2, 4x4 and 8x8, 64 and 1,024 tones) and of the 7 end-to-end tests, in Verilator, apart from the 4 listed `back_to_back` failures, which fail on idle cycles, not on values; the simulator ran them by hand outside the runner before the last timing round (46 of 50 then, the same 4 failing) and 29 of them after it, and on the present RTL the 8 runs of `random_mix`, `no_data_packet` and the two `context_reuse` tests, all passing | `make test` (`est_top`, `est_e2e`) |
 | `s_fft` beats while a slot is free | 1 per cycle | 1 per cycle; no `s_fft` stall with back-to-back packets at the detector's symbol rate and both outputs at its pace, 1,024 tones, in the 2x2, 4x4 and 8x8 builds | `make test` (`detector_pace_full`, `detector_pace_2x2_full`, `detector_pace_8x8_full`) |
-| `m_chan` beats while ready | 1 per cycle | missed: 3,920 beats in 3,990 cycles per set (4x4, 1,024 tones), idle for `N_ANT` cycles at each pilot tone and up to 2 at null tones | `make test` (`back_to_back_full`, a listed known failure) |
+| `m_chan` beats while ready | 1 per cycle | missed: 3,920 beats in 3,990 cycles per set (4x4, 1,024 tones), idle at pilot and null tones (known issues below) | `make test` (`back_to_back_full`, a listed known failure) |
 | `m_y` vectors while ready | 1 per cycle, at most 16 idle cycles between symbols | 1 per cycle within a symbol; 1 idle cycle between symbols at 1,024 tones, 20 in the 64-tone test build | `make test` (`back_to_back_full`, `back_to_back`) |
 | Last training beat to first `m_chan` beat | at most 128 cycles | 47 cycles (1,024 tones), 37 (64 tones) | `make test` (`back_to_back_full`, `back_to_back`) |
 | Last beat of a data symbol to its first `m_y` vector, set out | at most 256 cycles | 195 cycles (1,024 tones), 155 (64 tones) | `make test` (`back_to_back_full`, `back_to_back`) |
@@ -283,12 +283,13 @@ Every figure names the make target that measured it. Targets are the plan's figu
 
 ### Known issues of the estimator
 
-- `m_chan` gives one beat per cycle except at pilot tones (`N_ANT` idle cycles each) and at null tones between
-  data tones (up to 2), 3,920 beats in 3,990 cycles per set in 4x4. The pilots share the channel pass's one-column
-  datapath. A second smoothing and scaling path for the pilots would remove the gaps at about 9,000 um^2 (57% of
-  the channel pass), and holding `m_chan` back by a buffer would break the 128-cycle latency in 8x8, so neither
-  was built. The detector takes one tone every 16 cycles, so the gaps never slow a set into the detector.
-  `back_to_back` in every build fails on them and is listed in `dv/scripts/known_failures.txt`.
+- `m_chan` gives one beat per cycle except at pilot tones (`N_ANT` idle cycles each) and at each null tone
+  between the first and last data tone (1 idle cycle, 2 at every fourth null tone in a row), 3,920 beats in
+  3,990 cycles per set in 4x4. The pilots share the channel pass's one-column datapath. A second smoothing and
+  scaling path for the pilots would remove the gaps at about 9,000 um^2 (57% of the channel pass), and holding
+  `m_chan` back by a buffer would break the 128-cycle latency in 8x8, so neither was built. The detector takes
+  one tone every 16 cycles, so the gaps never slow a set into the detector. `back_to_back` in every build
+  fails on them and is listed in `dv/scripts/known_failures.txt`.
 - In the 64-tone test builds a symbol's 52 data tones take less time than the next symbol's pilot pass, so
   consecutive symbols are up to 20 idle cycles apart there (target 16). At 1,024 tones the gap is 1 cycle.
 - Timing: `make synth` of the whole estimator misses 600 MHz by 113 ps by ideal clocks (the layout estimate
