@@ -175,8 +175,8 @@ Most tests run in the 64-tone build (``4x4_t64``) for speed. Seeds are fixed in 
      - a new packet while the previous one has fewer than ``N_LTF`` training symbols: the unfinished packet is
        discarded without a set or an event
    * - ``pilot_counts``
-     - one pilot (Q of zero, no slope), two, three and sixteen pilots, and three adjacent pilots under random
-       samples
+     - one pilot (Q of zero, no slope), two, three and fifteen pilots (sixteen asked for, the last falling on
+       a guard null), and three adjacent pilots under random samples
    * - ``h_saturation``
      - training at full scale, with and without smoothing: in the 2x2 build the LS mean of the first stream
        reaches 32767.5 and saturates (in the other builds the LS mean of 16-bit samples stays in range)

@@ -327,6 +327,13 @@ Every figure names the make target that measured it. Targets are the plan's figu
 - The top-level bench fails a first-symbol beat only while the model holds its context, and the model frees
   a context as soon as its set is released, so no test checks how long the design holds a context after
   that. For the same reason tests write the tone map only after a drain that outlasts that hold.
+- The benches' tone-map tasks do not check PSLVERR on their TMAP_DATA writes, so a refused write would go
+  unseen, and the model, which follows the registers, would agree with the design on the map it really got. A
+  monitor that only reads found no refused write in any `est_top` or `est_e2e` test, and every test ran with
+  the map it intends. A test that replaced one 16-pilot map by another in ascending tone order would meet the
+  pilot limit and shift the rest of the map down by one tone. `pilot_counts` asks for sixteen pilots in the
+  64-tone map and gets fifteen, because the generator's last target tone is a guard null and it does not
+  report the shortfall, so only `registers` writes 16 pilots at 64 tones.
 - The estimator's benches run in Verilator in `make test`. The simulator ran the top-level and end-to-end
   tests by hand, outside the runner. The end-to-end tests run in the 64-tone 4x4 build only, because every
   other build carries a detector build of its own.
