@@ -92,7 +92,7 @@ Inputs per tone are H (``h[r][c]``, row r, column c, signed 16 bits, LSB 2^-12) 
 
 **Block exponent.** A weak tone would leave most of R's fixed LSB unused, so we first scale H and the noise
 variance by a power of two per tone. With amax the largest magnitude of any component of any element of H
-(|-32768| counts as 32768) and bitlen(x) the number of bits of a positive integer (bitlen(1) = 1):
+(\|-32768\| counts as 32768) and bitlen(x) the number of bits of a positive integer (bitlen(1) = 1):
 
 - sh = 15 - bitlen(amax) when amax > 0, otherwise ``EXP_MAX`` (15), and never below 0;
 - sn = floor((16 - bitlen(nvar)) / 2) when nvar > 0, otherwise ``EXP_MAX``;
@@ -214,7 +214,7 @@ The modulation of layer i is lmod[i] = modulation of stream perm[i].
 The shifts by bexp undo the block exponent, so zt, ``weight`` and every metric of the search are those of
 the unscaled channel, and rho needs no correction because it is a ratio of two scaled values. The weight's
 shift reaches 58 at bexp = 15, where the result is zero. Note that metrics keep their absolute LSB of 2^-14
-in units of |y|^2, so on a very weak tone the weights round to a few LSBs and the search loses resolution
+in units of \|y\|^2, so on a very weak tone the weights round to a few LSBs and the search loses resolution
 even though R and zt are accurate. Unused
 ``rhog`` entries are zero. zt is the first step of back-substitution, and ``ztg`` of the root layer
 is the linear MMSE pre-estimate of the root symbol in grid units. Below the root we continue the
@@ -292,7 +292,7 @@ cost about 0.5 dB against exhaustive ML in 16-QAM (``make accuracy-ablation``).
   pI = rnd(weight rnd(dI^2, 10), 8), pQ = rnd(weight rnd(dQ^2, 10), 8) (LSB 2^-14),
   ped = pI + pQ, metric = min(MET_MAX, parent metric + ped).
 
-``MET_MAX`` is 2^28 - 1 (``MET_W`` = 28). Metrics are in the units of |y|^2 with LSB 2^-14. The weight is
+``MET_MAX`` is 2^28 - 1 (``MET_W`` = 28). Metrics are in the units of \|y\|^2 with LSB 2^-14. The weight is
 applied to each axis's square on its own, so a survivor needs one product per level of the box on each axis
 (at most 4 + 4) instead of one per child. Because the metric saturates at ``MET_MAX``, an implementation may
 saturate pI and pQ at 2^28 or more before the sum without changing the result.

@@ -105,7 +105,7 @@ it.
        sigma^2 = 0.1, 16-QAM and y = 2.1 grid units, ML picks level 3 but the augmented metric picks
        level 1 and the LLR sign flips. A model of the same algorithm shares the error.
      - high
-     - The soft output subtracts sigma^2 sum |s_i|^2 from each final path's metric before choosing the best
+     - The soft output subtracts sigma^2 sum \|s_i\|^2 from each final path's metric before choosing the best
        path and the counter-hypotheses. The tree keeps the augmented metric for pruning.
      - soft output unit test against the model; ``make accuracy-ml`` (0.42 dB from exhaustive ML)
    * - R-13

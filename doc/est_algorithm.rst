@@ -1,5 +1,5 @@
 Channel estimator algorithm and fixed-point specification
-========================================================
+=========================================================
 
 This document defines every value that the channel estimator sends, bit for bit, so that the C reference
 model and the RTL, written apart, agree exactly. Widths and constants are named as in ``rtl/dh_est_pkg.sv``.
@@ -63,7 +63,7 @@ variance is
 - otherwise with h = C N_ANT 2^9 and s = 10 + log2 N_ANT: q = floor(floor((A + h) / 2^s) / C); sigma^2 = q if
   q < 2^16, else 65535, counted once in SATURATION.
 
-This equals round(A / (C N_ANT) / 2^10), the mean |Y|^2 per antenna moved from 2^-24 to 2^-14 units.
+This equals round(A / (C N_ANT) / 2^10), the mean \|Y\|^2 per antenna moved from 2^-24 to 2^-14 units.
 
 Pilot references and constants
 ------------------------------
@@ -120,7 +120,7 @@ the snapshot. For each data symbol, in order:
 
 1. Prediction: phi_p = wrap(phi + rphi). delta_p = wrap(delta + rdelta) when CTRL.SLOPE is set, else 0.
 2. For each pilot m, with Y[r] the symbol's samples at tone k_m: c_m = sum over r of conj(g_m[r]) Y[r] (exact
-   complex). M = the largest of |Re c_m| and |Im c_m| over all m, L its bit length (0 for M = 0), and
+   complex). M = the largest of \|Re c_m\| and \|Im c_m\| over all m, L its bit length (0 for M = 0), and
    sh = max(0, L - 22). a0_m = p_m (asr(Re c_m, sh) + j asr(Im c_m, sh)).
 3. beta_m = wrap(phi_p + delta_p (k_m - kbar)), with the product taken modulo 2^24. a_m = rot(a0_m,
    wrap(-beta_m)). A = sum of a_m.

@@ -136,7 +136,7 @@ Number formats at the ports
 ---------------------------
 
 Samples of y and H are signed 16-bit integers with the LSB worth 2^-12 (range -8 to 8). The noise variance
-is the complex noise power E|n|^2 per receive antenna in the same units as |y|^2, an unsigned 16-bit
+is the complex noise power E\|n\|^2 per receive antenna in the same units as \|y\|^2, an unsigned 16-bit
 integer with the LSB worth 2^-14 (range 0 to 4). Symbols have unit average energy.
 
 Each LLR is a 6-bit two's complement value sign-extended to its byte, with the LSB worth 0.5 (natural log

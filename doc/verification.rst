@@ -212,7 +212,7 @@ saturations that the arithmetic can reach and compares the saturated values with
 side of z is reached only in the 8x8 build (``rotate_limits_8x8``), because four products of 16-bit
 values stay inside 20 bits after the shift on that side.
 
-Two of rotation's saturations cannot be reached at all. ztg stays inside 24 bits because |zt| is at most
+Two of rotation's saturations cannot be reached at all. ztg stays inside 24 bits because \|zt\| is at most
 2^23 and ``ka`` is below 2^16, and ``corr`` stays inside 20 bits because nvar ``ia2`` / 2^16 is at most
 65,535 x 8 = 524,280. The saturation of ``corr`` is the one missed branch of rotation that Verilator
 counts. We leave both in the figure, as we do the cluster selector's ``start_lo`` clamp, and
