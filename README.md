@@ -105,7 +105,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | Synthesized top equal to the RTL | proved (exit 0) | not proved (release 1.0 RTL): the check of the whole 868,349-cell netlist of the RTL before the preprocessor's last change ended undecided (exit 2) after 42 minutes, short of memory at a 6 GB budget, and again after 2,991 s at a 12 GB budget (peak 9.4 GB, the same job run by hand); the top's glue between the units, with every unit a black box, is proved (3,677 cells, exit 0) | `make equiv` |
 | Synthesized top from X: control outputs known after reset | all seven known | on the release 1.0 netlist: all seven known for 64 cycles after release on the 867,959-cell netlist (s_y_tready_o, s_chan_tready_o and pready_o 1, the others 0), 8 s | `make gatesim` |
 | Synthesized top in a top-level test | passes | on the release 1.0 netlist: `smoke_qpsk_k4` passes on the 867,959-cell netlist, every beat checked against the model, 11 s | `make gatesim` |
-| CI time (`.ci/run` on a clean clone, empty HOME) | about 30 minutes, at most 120 | 1,575 s (26 minutes) on this 8-core machine, 12,186 CPU seconds, 283 checks passed, 0 failed, the 4 estimator `back_to_back` tests as listed known failures; the build folder ended at 0.9 GB | `.ci/run` |
+| CI time (`.ci/run` on a clean clone, empty HOME) | about 30 minutes, at most 120 | 1,625 s (27 minutes) on this 8-core machine, 12,178 CPU seconds, 283 checks passed, 0 failed, the 4 estimator `back_to_back` tests as listed known failures; the build folder ended at 0.9 GB | `.ci/run` |
 
 The accuracy runs use fixed-seed 15-tap Rayleigh channels (100 ns RMS delay), and the harness checks
 every output beat against the bit-exact model. Their SNR points, intervals and run times are in
@@ -401,7 +401,7 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
 - The sorter's subgroups break equal metrics by arrival order, which relies on survivors arriving in rank
   order with lane 0 first, as the tree layer issues them. The proof assumes this input rule, and the
   subgroup's insertion assertion checks it in simulation.
-- CI time: the last `.ci/run` took 1,575 s on this 8-core machine and 12,186 CPU seconds. The estimator's
+- CI time: the last `.ci/run` took 1,625 s on this 8-core machine and 12,178 CPU seconds. The estimator's
   benches added about 5,600 CPU seconds, most of it in the end-to-end bench, which builds the detector's top
   level as well and compiles at -O1 (1,404 CPU seconds, against 422 without optimization, where its long test
   took 223 of its 300 seconds). On a 2-core machine the run would come near the 120-minute limit; it was not
