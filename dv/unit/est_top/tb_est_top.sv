@@ -474,6 +474,8 @@ module tb_est_top;
       y_head_symbol = -1;
       set_queued_at = -1;
       symbol_queued_at.delete();
+      packet_opened_at.delete();
+      set_sent_at.delete();
       prev_chan_valid = 1'b0;
       prev_y_valid = 1'b0;
       prev_fft_valid = 1'b0;
