@@ -90,7 +90,7 @@ fi
 # A test of the top level or of a unit bench in the team simulator, in the current folder; prints one
 # runner-style result line. Unit benches run in two states from a random start, as Verilator runs them.
 run_team() {
-  local bench=$1 name=$2 work=build/team folder tests template top line plusargs defines flags source object
+  local bench=$1 name=$2 work=build/team folder tests template top line build plusargs defines flags source object
   local objects=() vltstd command status
   if [ "$bench" = top ]; then
     folder=dv/tb top=tb_dh_mimo_top template=$TEAM_SIM_RUN
@@ -98,13 +98,26 @@ run_team() {
     folder=dv/unit/$bench top=tb_$bench template=$TEAM_SIM_UNIT_RUN
   fi
   mkdir -p "$work"
-  line=$(sed 's/#.*//' "$folder/tests.txt" | awk -v name="$name" '$1 == name')
+  # A test line is "NAME PLUSARGS", or "@BUILD NAME PLUSARGS" for a build other than the default 4x4
+  line=$(sed 's/#.*//' "$folder/tests.txt" | awk -v name="$name" '$1 == name || ($1 ~ /^@/ && $2 == name)')
   if [ -z "$line" ]; then
     echo "FAIL $bench/$name (no such test)"
     return
   fi
+  build=4x4
+  if [[ "$line" == @* ]]; then
+    build=${line%% *}
+    build=${build#@}
+    line=${line#* }
+  fi
   plusargs=$(echo "$line" | cut -s -d' ' -f2-)
-  defines=$(grep -h '^+define+' rtl/build_4x4.f | tr '\n' ' ')
+  # The build's macros as the test runner reads them (shipped builds and dv/scripts/builds.txt)
+  defines=$(python3 -c 'import sys; sys.path.insert(0, "dv/scripts"); import run_tests
+d = run_tests.load_builds()[sys.argv[1]]
+print(" ".join(f"+define+{k}" + (f"={v}" if v else "") for k, v in d.items()))' "$build") || {
+    echo "FAIL $bench/$name (build failed: unknown build $build)"
+    return
+  }
   if [ -f "$folder/defines.f" ]; then
     defines="$defines $(sed 's#//.*##' "$folder/defines.f" | grep '^+define+' | tr '\n' ' ')"
   fi
@@ -224,7 +237,7 @@ run_one() {
   fi
   status=$?
 
-  result=$(grep -E "^(PASS|FAIL) ${bench}/${name}(@[^ ]*)? " "$log" | head -n 1)
+  result=$(grep -E "^(PASS|FAIL) ${bench}/${name}(@[^ ]*)?( |$)" "$log" | head -n 1)
   if [ -z "$result" ]; then
     echo "error" > "$copy/result"
   elif [[ "$result" == PASS* ]]; then
@@ -306,25 +319,35 @@ for test in $team_tests; do
   fi
 done
 
-# A waived survivor (dv/mutants/waivers.tsv: id, reason) whose equivalence proof passed counts neither way;
-# any other outcome of a waived row still counts
+# Outcomes. A survivor whose equivalence proof passed counts as proved. A survivor listed in
+# dv/mutants/waivers.tsv (id, reason) counts neither way, and a table may waive at most two of its rows.
+waived_rows=""
+if [ -f dv/mutants/waivers.tsv ]; then
+  waived_rows=$(awk -F'\t' 'NR == FNR { if ($2 != "") waiver[$1] = 1; next } FNR > 1 && ($1 in waiver) { print $1 }' \
+    dv/mutants/waivers.tsv "$table")
+fi
+waiver_count=$(echo "$waived_rows" | grep -c .)
 killed=0
+proved=0
 other=0
 waived=0
 printf '%-4s %-14s %-34s %-8s %-12s %s\n' id unit line class result test
 while IFS=$'\t' read -r id unit file line class old new test; do
   result=$(cat "$out/$id/result" 2>/dev/null || echo error)
   [ ! -f "$out/$id/line" ] || line=$(cat "$out/$id/line")
-  if [ "$result" = survived ] && [ -f dv/mutants/waivers.tsv ] && cut -f1 dv/mutants/waivers.tsv | grep -qx "$id"; then
+  if [ "$result" = survived ]; then
     if [ "$(cat "$out/$id/equivalence" 2>/dev/null)" = proved ]; then
-      result=waived
-    else
+      result=proved
+    elif [ -f "$out/$id/equivalence" ]; then
       result=survived-unproved
+    elif echo "$waived_rows" | grep -qx "$id" && [ "$waiver_count" -le 2 ]; then
+      result=waived
     fi
   fi
   printf '%-4s %-14s %-34s %-8s %-12s %s\n' "$id" "$unit" "$file:$line" "$class" "$result" "$test"
   case "$result" in
     killed) killed=$((killed + 1)) ;;
+    proved) proved=$((proved + 1)) ;;
     waived) waived=$((waived + 1)) ;;
     *) other=$((other + 1)) ;;
   esac
@@ -333,6 +356,11 @@ while IFS=$'\t' read -r id unit file line class old new test; do
   printf '%-4s %-14s %-34s %-8s %-12s %s\n' "$id" "$unit" "$file:$line" "$class" unit-not-listed "$test"
   other=$((other + 1))
 done < "$unlisted"
-echo "$waived waived survivors (reasons in dv/mutants/waivers.tsv)"
-echo "$killed passed, $other failed"
-[ "$other" -eq 0 ] && [ "$killed" -gt 0 ]
+if [ "$waiver_count" -gt 2 ]; then
+  echo "ERROR: $table has $waiver_count waived rows, and at most 2 are allowed"
+  other=$((other + 1))
+fi
+echo "$(awk 'NR > 1' "$table" | grep -c .) rows in $table: $killed killed, $proved proved equivalent," \
+  "$waived waived (reasons in dv/mutants/waivers.tsv), $other neither"
+echo "$((killed + proved)) passed, $other failed"
+[ "$other" -eq 0 ] && [ $((killed + proved)) -gt 0 ]
