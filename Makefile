@@ -40,10 +40,10 @@ help:
 	@echo "make synth  synthesis of the default build at the slow corner"
 	@echo "make gatesim reset from X and one top-level test on the synthesized netlist (NETLIST=...)"
 	@echo "make pnr    layout of each unit of syn/units.txt, or of PNR_UNITS, at both corners"
-	@echo "make ci     lint, test, elab, coverage, formal and mutants with one closing count"
+	@echo "make ci     lint, test, elab, coverage, formal and both mutant tables with one closing count"
 	@echo "make formal every proof under dv/formal, and the same properties as assertions in the simulator"
 	@echo "make mutants the mutant table's rows of the units in dv/mutants/units.txt"
-	@echo "make mutants-est the channel estimator's mutant table (outside make ci for now)"
+	@echo "make mutants-est the channel estimator's mutant table"
 	@echo "make equiv  equivalence of the synthesized top and of each routed unit with the RTL"
 
 partial-lists:
@@ -174,6 +174,10 @@ ci:
 	if $(MAKE) --no-print-directory mutants; then echo "PASS mutants"; else echo "FAIL mutants"; fi \
 	  | tee /dev/stderr | tail -n 1 > $(BUILD)/ci/mutants.result; \
 	echo "mutants $$(( $$(date +%s) - begin )) s" >> $(BUILD)/ci/times.txt; \
+	begin=$$(date +%s); \
+	if $(MAKE) --no-print-directory mutants-est; then echo "PASS mutants-est"; else echo "FAIL mutants-est"; fi \
+	  | tee /dev/stderr | tail -n 1 > $(BUILD)/ci/mutants-est.result; \
+	echo "mutants-est $$(( $$(date +%s) - begin )) s" >> $(BUILD)/ci/times.txt; \
 	wait; \
 	for check in $(CI_BESIDE_TEST); do \
 	  echo "== $$check"; cat $(BUILD)/ci/$$check.log; cat $(BUILD)/ci/$$check.result 2>/dev/null; \
@@ -182,7 +186,8 @@ ci:
 	@echo "== build seconds, conversion and C++ compile (wall, CPU), and the compile's cores"; \
 	  cat $(BUILD)/sim/build_times.tsv 2>/dev/null || true
 	@$(PYTHON) dv/scripts/summary.py $(BUILD)/ci/lint.result $(BUILD)/ci/test.result \
-	  $(BUILD)/ci/elab.result $(BUILD)/ci/coverage.result $(BUILD)/ci/formal.result $(BUILD)/ci/mutants.result
+	  $(BUILD)/ci/elab.result $(BUILD)/ci/coverage.result $(BUILD)/ci/formal.result $(BUILD)/ci/mutants.result \
+	  $(BUILD)/ci/mutants-est.result
 
 # Proofs, all at once, each failing on a failed or undecided property, and meanwhile the benches that hold
 # the same properties as concurrent assertions, in the team simulator
@@ -242,6 +247,8 @@ formal:
 # row runs in the team simulator, which compiles and runs a unit bench in seconds where each Verilator
 # build of a mutant took minutes (the tree layer twenty). Each test is first run on the unchanged RTL.
 MUTANT_TIMEOUT ?= 900
+# Rows to run, all by default (or IDs such as M03 E14)
+MUTANT_IDS ?= all
 MUTANT_TEAM_BENCHES ?= $(filter-out top,$(shell sed 's/\#.*//' dv/mutants/units.txt))
 
 mutants:
@@ -249,15 +256,17 @@ mutants:
 	  { echo "ERROR: no mutant table dv/mutants/mutants.tsv"; echo "0 passed, 1 failed"; exit 1; }
 	@TEAM_SIM_RUN='$(TEAM_SIM_RUN)' TEAM_SIM_UNIT_RUN='$(TEAM_SIM_UNIT_RUN)' TEAM_SIM_DPI='$(TEAM_SIM_DPI)' \
 	  bash dv/mutants/run.sh --units dv/mutants/units.txt --team-benches '$(MUTANT_TEAM_BENCHES)' \
-	  --jobs $(NPROC) --timeout $(MUTANT_TIMEOUT) all
+	  --jobs $(NPROC) --timeout $(MUTANT_TIMEOUT) $(MUTANT_IDS)
 
-# The channel estimator's own table, its rows in Verilator. It stays out of make ci until every row is killed
-# or proved equivalent (README, known issues of the estimator).
+# The channel estimator's own table, every row in the team simulator as well
+MUTANT_EST_TEAM_BENCHES ?= $(shell sed 's/\#.*//' dv/mutants/est_units.txt)
+
 mutants-est:
 	@test -f dv/mutants/est_mutants.tsv || \
 	  { echo "ERROR: no mutant table dv/mutants/est_mutants.tsv"; echo "0 passed, 1 failed"; exit 1; }
-	@bash dv/mutants/run.sh --table dv/mutants/est_mutants.tsv --units dv/mutants/est_units.txt \
-	  --jobs $(NPROC) --timeout $(MUTANT_TIMEOUT) all
+	@TEAM_SIM_RUN='$(TEAM_SIM_RUN)' TEAM_SIM_UNIT_RUN='$(TEAM_SIM_UNIT_RUN)' TEAM_SIM_DPI='$(TEAM_SIM_DPI)' \
+	  bash dv/mutants/run.sh --table dv/mutants/est_mutants.tsv --units dv/mutants/est_units.txt \
+	  --team-benches '$(MUTANT_EST_TEAM_BENCHES)' --jobs $(NPROC) --timeout $(MUTANT_TIMEOUT) $(MUTANT_IDS)
 
 .PHONY: equiv
 equiv: partial-lists
