@@ -198,6 +198,10 @@ Most tests run in the 64-tone build (``4x4_t64``) for speed. Seeds are fixed in 
    * - ``context_reuse_discarded``
      - the same map and pace with packets of 2 and 0 data symbols, one discarded after its first training
        symbol, and one of 2: the last packet takes the context of the packet without data symbols
+   * - ``y_saturation``
+     - packets of one data symbol whose rotated parts land exactly on -32768, -32767 and 32767, which count no
+       saturation and leave STATUS.SATURATION clear, then also on -32769, 32768 and below, which count once a
+       beat. The phase is zero without pilots, then set by one pilot at six angles and checked in LAST_PHASE.
 
 Every test ends with STATUS, the counters, the LAST registers, TMAP_COUNT, TMAP_INDEX and ``irq_o``
 compared with the model after the traffic has drained.

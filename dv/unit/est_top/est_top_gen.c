@@ -496,6 +496,183 @@ int est_gen_next(svBitVecVal *tdata, int *tuser, int *tlast) {
 
 int est_gen_random(int n) { return random_below(n); }
 
+/* Rotation edges */
+
+#define EDGE_FREE 0x7FFFFFFF
+#define EDGE_WINDOW 8
+
+/* Rotated parts that one antenna of a data tone lands on before saturation, EDGE_FREE for a part left near
+   zero */
+static const int edge_cases[][2] = {
+    {-32768, EDGE_FREE}, {EDGE_FREE, -32768}, {-32767, EDGE_FREE}, {EDGE_FREE, -32767},
+    {-32768, -32768},    {32767, EDGE_FREE},  {EDGE_FREE, 32767},  {-32768, 32767},
+    {-32769, EDGE_FREE}, {EDGE_FREE, -32769}, {-32769, -32768},    {32768, EDGE_FREE},
+    {-34000, EDGE_FREE}};
+#define EDGE_CASES ((int)(sizeof(edge_cases) / sizeof(edge_cases[0])))
+
+static int64_t floor_shift(int64_t x, int s) { return x >= 0 ? (x >> s) : ~((~x) >> s); }
+
+static int out_of_range(int64_t v) { return v < -32768 || v > 32767; }
+
+/* Y (C + jS) rounded by 15 bits, before saturation */
+static void rotate_unsaturated(int64_t re, int64_t im, int64_t c, int64_t s, int64_t *re_out, int64_t *im_out) {
+  *re_out = floor_shift(re * c - im * s + (1 << 14), 15);
+  *im_out = floor_shift(re * s + im * c + (1 << 14), 15);
+}
+
+/* Input sample nearest the ideal inverse whose rotation hits every set target exactly, with free parts in
+   range and as small as can be; returns 0 when no 16-bit sample does */
+static int edge_sample(const int target[2], int64_t c, int64_t s, int16_t *re, int16_t *im) {
+  double power = (double)c * c + (double)s * s;
+  double want_re = target[0] == EDGE_FREE ? 0.0 : target[0];
+  double want_im = target[1] == EDGE_FREE ? 0.0 : target[1];
+  long centre_re = lround((want_re * c + want_im * s) * 32768.0 / power);
+  long centre_im = lround((want_im * c - want_re * s) * 32768.0 / power);
+  int64_t best = -1;
+  long i;
+  long q;
+  for (i = centre_re - EDGE_WINDOW; i <= centre_re + EDGE_WINDOW; i++) {
+    for (q = centre_im - EDGE_WINDOW; q <= centre_im + EDGE_WINDOW; q++) {
+      int64_t out[2];
+      int64_t spill = 0;
+      int fits = 1;
+      int o;
+      if (i < -32768 || i > 32767 || q < -32768 || q > 32767) {
+        continue;
+      }
+      rotate_unsaturated(i, q, c, s, &out[0], &out[1]);
+      for (o = 0; o < 2; o++) {
+        if (target[o] == EDGE_FREE) {
+          spill += llabs(out[o]);
+          fits = fits && llabs(out[o]) <= 64;
+        } else {
+          fits = fits && out[o] == target[o];
+        }
+      }
+      if (fits && (best < 0 || spill < best)) {
+        best = spill;
+        *re = (int16_t)i;
+        *im = (int16_t)q;
+      }
+    }
+  }
+  return best >= 0;
+}
+
+/* One packet: training in which stream 0 alone sends amplitude on every antenna, so that with smoothing off
+   H[k][r][0] is amplitude and the rest of H zero, then one data symbol. Its pilots carry (pilot_re, pilot_im)
+   on every antenna, which sets the symbol's phase (zero without trained pilots). Each data tone holds one
+   edge case on one antenna and zero elsewhere, and with_saturation clear leaves out the saturating cases.
+   Returns the number of m_y beats with a saturated part, with the phase of the symbol and the number of parts
+   landing exactly on -32768, or -1 where the phase is not worked out here (smoothing on, or the slope with
+   more than one pilot). */
+int est_gen_rotation_edges(int tag, int amplitude, int pilot_re, int pilot_im, int with_saturation, int *phase,
+                           int *exact_minimum) {
+  uint32_t tag_bits = ((uint32_t)tag & 0xFFFF) << DH_EST_FFT_TAG_SHIFT;
+  int w0 = (g.stream_signs & 1) ? -1 : 1;
+  int polarity = (g.ctrl & DH_EST_CTRL_POLARITY) ? dh_est_polarity_sign(g.polarity_offset) : 1;
+  int64_t sum_re = 0;
+  int64_t sum_im = 0;
+  int64_t corr_re;
+  int64_t corr_im;
+  int64_t largest;
+  int64_t c;
+  int64_t s;
+  int bits = 0;
+  int shift;
+  int saturated = 0;
+  int data_index = 0;
+  int n;
+  int k;
+  int m;
+  if ((g.ctrl & DH_EST_CTRL_SMOOTH) || ((g.ctrl & DH_EST_CTRL_SLOPE) && g.n_pilots > 1)) {
+    return -1;
+  }
+
+  /* Training */
+  for (n = 0; n < N_LTF; n++) {
+    for (k = 0; k < N_TONES; k++) {
+      beat_t b;
+      int r;
+      int t = (g.tmap[k] >> 2) & 3;
+      int l = t == DH_EST_TRAIN_PLUS ? 1 : (t == DH_EST_TRAIN_MINUS ? -1 : 0);
+      memset(&b, 0, sizeof(b));
+      for (r = 0; r < N_ANT; r++) {
+        b.re[r] = (int16_t)(l * dh_est_p_sign(0, n) * amplitude);
+      }
+      b.tuser = (uint32_t)k | (k == 0 ? tag_bits | DH_EST_FFT_TRAIN | (n == 0 ? DH_EST_FFT_FIRST : 0)
+                                      : other_beat_flags());
+      b.last = k == N_TONES - 1;
+      push(&b);
+    }
+  }
+
+  /* Phase of the first data symbol: g_m[r] = w0 amplitude, so c_m = w0 amplitude N_ANT y, and with every
+     pilot alike, phi = vec of the sum of rot(p_m a0, 0) */
+  corr_re = (int64_t)w0 * amplitude * N_ANT * pilot_re;
+  corr_im = (int64_t)w0 * amplitude * N_ANT * pilot_im;
+  largest = llabs(corr_re) > llabs(corr_im) ? llabs(corr_re) : llabs(corr_im);
+  while (largest >> bits) {
+    bits++;
+  }
+  shift = bits > 22 ? bits - 22 : 0;
+  m = 0;
+  for (k = 0; k < N_TONES; k++) {
+    int p = polarity * (((g.pilot_signs >> m) & 1) ? -1 : 1);
+    int64_t x;
+    int64_t y;
+    if ((g.tmap[k] & 3) != DH_EST_KIND_PILOT) {
+      continue;
+    }
+    if ((g.tmap[k] >> 2) & 3) {
+      dh_est_cordic_rot(p * floor_shift(corr_re, shift), p * floor_shift(corr_im, shift), 0, &x, &y);
+      sum_re += x;
+      sum_im += y;
+    }
+    m++;
+  }
+  *phase = (g.n_pilots == 0 || (sum_re == 0 && sum_im == 0)) ? 0 : (int)dh_est_cordic_vec(sum_re, sum_im);
+  dh_est_cordic_rot(DH_EST_CORDIC_X0, 0, (uint32_t)(-(int64_t)*phase) & ((1u << DH_EST_ANGLE_BITS) - 1), &c, &s);
+
+  /* Data symbol */
+  *exact_minimum = 0;
+  for (k = 0; k < N_TONES; k++) {
+    beat_t b;
+    int kind = g.tmap[k] & 3;
+    memset(&b, 0, sizeof(b));
+    if (kind == DH_EST_KIND_PILOT) {
+      int r;
+      for (r = 0; r < N_ANT; r++) {
+        b.re[r] = (int16_t)pilot_re;
+        b.im[r] = (int16_t)pilot_im;
+      }
+    } else if (kind == DH_EST_KIND_DATA) {
+      const int *target = edge_cases[data_index % EDGE_CASES];
+      int r = (data_index / EDGE_CASES) % N_ANT;
+      int saturating = (target[0] != EDGE_FREE && out_of_range(target[0])) ||
+                       (target[1] != EDGE_FREE && out_of_range(target[1]));
+      int16_t re;
+      int16_t im;
+      int64_t out[2];
+      int o;
+      if ((with_saturation || !saturating) && edge_sample(target, c, s, &re, &im)) {
+        b.re[r] = re;
+        b.im[r] = im;
+        rotate_unsaturated(re, im, c, s, &out[0], &out[1]);
+        for (o = 0; o < 2; o++) {
+          *exact_minimum += out[o] == -32768;
+        }
+        saturated += out_of_range(out[0]) || out_of_range(out[1]);
+      }
+      data_index++;
+    }
+    b.tuser = (uint32_t)k | (k == 0 ? tag_bits : other_beat_flags());
+    b.last = k == N_TONES - 1;
+    push(&b);
+  }
+  return saturated;
+}
+
 #ifdef __cplusplus
 }
 #endif

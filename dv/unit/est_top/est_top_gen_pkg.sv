@@ -104,4 +104,14 @@ package est_top_gen_pkg;
 
   import "DPI-C" function int est_gen_random(input int n);
 
+  import "DPI-C" function int est_gen_rotation_edges(
+    input  int tag,
+    input  int amplitude,
+    input  int pilot_re,
+    input  int pilot_im,
+    input  int with_saturation,
+    output int phase,
+    output int exact_minimum
+  );
+
 endpackage

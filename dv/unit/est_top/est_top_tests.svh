@@ -1061,6 +1061,54 @@ task automatic test_same_edge();
   check_status();
 endtask
 
+// Data symbols whose rotated parts land on the ends of the 16-bit range: -32768, -32767 and 32767 leave
+// unsaturated and uncounted, while -32769, 32768 and beyond saturate and count once a beat. The phase is zero
+// without pilots, then set by one pilot at several angles, among them a quarter turn.
+task automatic test_y_saturation();
+  int pilots[6][2] = '{
+      '{7000, 4000},
+      '{-3000, 7500},
+      '{-6000, -5000},
+      '{8000, -200},
+      '{5000, 5000},
+      '{0, 8000}
+  };
+  traffic_knobs(5, READY_RANDOM, 80, READY_RANDOM, 80);
+  configure('h00, 'h01020304, 0, default_stream_signs() << 16, 'h0202, 'h0100);
+  for (int round = 0; round <= $size(pilots); round++) begin
+    if (round <= 1) setup_map(MAP_STANDARD, TRAIN_ALL, 0, round);
+    for (int with_saturation = 0; with_saturation < 2; with_saturation++) begin
+      int tag = tag_of(next_tag);
+      int phase;
+      int exact_minimum;
+      int saturated;
+      logic [31:0] count_before;
+      logic [31:0] status;
+      read_reg(REG_CNT_SATURATION, count_before);
+      write_reg(REG_STATUS, 32'(1) << ST_SATURATION);
+      saturated = est_gen_rotation_edges(
+          tag,
+          8192,
+          round == 0 ? 0 : pilots[round-1][0],
+          round == 0 ? 0 : pilots[round-1][1],
+          with_saturation,
+          phase,
+          exact_minimum
+      );
+      next_tag++;
+      check("rotation edge symbol built", saturated >= 0, 1);
+      check("parts landing exactly on -32768", exact_minimum > 0, 1);
+      check("saturating beats", saturated > 0, with_saturation);
+      drain();
+      expect_read(REG_LAST_PHASE, phase);
+      expect_read(REG_CNT_SATURATION, count_before + saturated);
+      read_reg(REG_STATUS, status);
+      check("STATUS.SATURATION", status[ST_SATURATION], saturated > 0);
+    end
+  end
+  check_status();
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke": test_smoke();
@@ -1102,6 +1150,7 @@ task automatic run_test(input string name);
     "status_race": test_status_race();
     "random_mix": test_random_mix();
     "apb_unaligned": test_apb_unaligned();
+    "y_saturation": test_y_saturation();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
