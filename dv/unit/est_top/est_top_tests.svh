@@ -228,6 +228,7 @@ task automatic test_err_tone_order();
   default_config();
   setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
   packets(1, 2, MOD_QPSK);
+  drain();
   est_gen_symbol(0, 0, RAW_RANDOM, FAULT_TONE_ORDER, N_TONES / 3);
   est_gen_symbol(0, 0, RAW_RANDOM, FAULT_NONE, 0);
   est_gen_symbol(0, 0, RAW_RANDOM, FAULT_TONE_ORDER, N_TONES - 1);
@@ -1061,6 +1062,86 @@ task automatic test_same_edge();
   check_status();
 endtask
 
+// Waits, at most limit cycles, until the driver has no beat left; it returns at a falling edge, where the
+// driver's last assignments have settled
+task automatic wait_input_within(input int limit);
+  int start = cycle;
+  do @(negedge clk); while ((est_gen_pending() > 0 || s_fft_tvalid) && cycle - start <= limit);
+  if (est_gen_pending() > 0 || s_fft_tvalid)
+    fail($sformatf("input not taken in %0d cycles", limit));
+endtask
+
+// A data symbol at one beat a cycle, with a CMD.CLOSE write whose access phase completes at the edge that
+// accepts beat position of the symbol
+task automatic symbol_with_close(input int position);
+  bit [SAMPLES_W-1:0] data;
+  int user;
+  int last;
+  wait_input_within(200_000);
+  fft_manual = 1'b1;
+  est_gen_symbol(0, 0, RAW_RANDOM, FAULT_NONE, 0);
+  @(posedge clk);
+  if (position == 0) begin
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b1;
+    paddr <= REG_CMD;
+    pwdata <= 1;
+    @(posedge clk);
+  end
+  for (int n = 0; n < N_TONES; n++) begin
+    void'(est_gen_next(data, user, last));
+    s_fft_tvalid <= 1'b1;
+    s_fft_tdata  <= data;
+    s_fft_tuser  <= user[FFT_USER_W-1:0];
+    s_fft_tlast  <= last[0];
+    if (n + 1 == position) begin
+      psel <= 1'b1;
+      penable <= 1'b0;
+      pwrite <= 1'b1;
+      paddr <= REG_CMD;
+      pwdata <= 1;
+    end
+    if (n == position) penable <= 1'b1;
+    @(negedge clk);
+    check($sformatf("beat %0d of the closing symbol taken at once", n), s_fft_tready, 1);
+    if (n == position) check("close completes at the beat's edge", psel && penable && pready, 1);
+    @(posedge clk);
+    if (n == position) begin
+      psel <= 1'b0;
+      penable <= 1'b0;
+    end
+  end
+  s_fft_tvalid <= 1'b0;
+  #0.2;
+  fft_manual = 1'b0;
+endtask
+
+// CMD.CLOSE within a data symbol, at its first beat and at its TLAST beat, so that the symbol and the end
+// of its packet are queued together. Each later packet takes a context that such an end must free, and a
+// tone map write after the traffic must be taken.
+task automatic test_close_symbol_end();
+  int positions[3] = '{N_TONES / 2, N_TONES - 1, 0};
+  traffic_knobs(0, READY_RANDOM, 80, READY_RANDOM, 80);
+  default_config();
+  setup_map(MAP_STANDARD, TRAIN_ALL, 1, -1);
+  foreach (positions[i]) begin
+    packets(1, 1 + i % 2, MOD_QPSK, CHAN_TAPS, 30.0, 3.0);
+    symbol_with_close(positions[i]);
+    est_gen_symbol(0, 0, RAW_RANDOM, FAULT_NONE, 0);
+  end
+  for (int p = 0; p < 3; p++) begin
+    packets(1, 1 + p, MOD_QPSK, CHAN_TAPS, 30.0, 3.0);
+    wait_input_within(200_000);
+    write_reg(REG_CMD, 1);
+  end
+  drain();
+  write_reg(REG_TMAP_INDEX, 7);
+  expect_write(REG_TMAP_DATA, est_gen_tmap_entry(7), 1'b0);
+  expect_read(REG_TMAP_INDEX, 8);
+  check_status();
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke": test_smoke();
@@ -1102,6 +1183,7 @@ task automatic run_test(input string name);
     "status_race": test_status_race();
     "random_mix": test_random_mix();
     "apb_unaligned": test_apb_unaligned();
+    "close_symbol_end": test_close_symbol_end();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -669,6 +669,25 @@ module tb_est_top;
     program_tmap();
   endtask
 
+  localparam logic [ADDR_W-1:0] EVENT_REGS[9] = '{
+      REG_STATUS,
+      REG_CNT_SETS,
+      REG_CNT_SYMBOLS,
+      REG_CNT_DROPPED,
+      REG_CNT_BAD_PACKETS,
+      REG_CNT_TIMEOUTS,
+      REG_CNT_NO_TRAINED,
+      REG_CNT_SATURATION,
+      REG_CNT_NO_PILOT
+  };
+
+  // STATUS and the counters against the model at a drained point, so that a bit raised without its event
+  // shows even where a later event of the test would set it
+  task automatic check_events();
+    logic [31:0] data;
+    foreach (EVENT_REGS[i]) read_reg(EVENT_REGS[i], data);
+  endtask
+
   // Waits until every input beat is in and every expected output has left, then lets the commit window and
   // the release of the last context pass
   task automatic drain(input int limit = 2_000_000);
@@ -682,6 +701,7 @@ module tb_est_top;
       end
     end
     repeat (commit_timeout_reg + 100) @(posedge clk);
+    check_events();
   endtask
 
   // Stops the input at the end of the symbol in progress
