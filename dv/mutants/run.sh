@@ -360,7 +360,7 @@ if [ "$waiver_count" -gt 2 ]; then
   echo "ERROR: $table has $waiver_count waived rows, and at most 2 are allowed"
   other=$((other + 1))
 fi
-echo "$(awk 'NR > 1' "$table" | grep -c .) rows in $table: $killed killed, $proved proved equivalent," \
-  "$waived waived (reasons in dv/mutants/waivers.tsv), $other neither"
+echo "$(grep -c . "$selected") of the $(awk 'NR > 1' "$table" | grep -c .) rows of $table run: $killed killed," \
+  "$proved proved equivalent, $waived waived (reasons in dv/mutants/waivers.tsv), $other neither"
 echo "$((killed + proved)) passed, $other failed"
 [ "$other" -eq 0 ] && [ $((killed + proved)) -gt 0 ]
