@@ -126,8 +126,8 @@ Most tests run in the 64-tone build (``4x4_t64``) for speed. Seeds are fixed in 
    * - ``no_data_packet``
      - packets without data symbols first, between others and last, closed by CMD.CLOSE
    * - ``err_tone_order``
-     - tone order faults in data symbols (the packet goes on) and in training symbols (the packet is bad), a
-       first beat that is not tone 0
+     - a clean packet, after which TONE_ORDER must still be clear, then tone order faults in data symbols
+       (the packet goes on) and in training symbols (the packet is bad), and a first beat that is not tone 0
    * - ``err_tlast``
      - early and missing TLAST in data and training symbols
    * - ``err_training_count``
@@ -202,9 +202,14 @@ Most tests run in the 64-tone build (``4x4_t64``) for speed. Seeds are fixed in 
      - packets of one data symbol whose rotated parts land exactly on -32768, -32767 and 32767, which count no
        saturation and leave STATUS.SATURATION clear, then also on -32769, 32768 and below, which count once a
        beat. The phase is zero without pilots, then set by one pilot at six angles and checked in LAST_PHASE.
+   * - ``close_symbol_end``
+     - CMD.CLOSE within a data symbol sent one beat a cycle, completing at its first beat, its middle beat
+       and its TLAST beat, so that the symbol and its packet's end are queued in one cycle. Later packets
+       need the contexts that these ends free, and a TMAP_DATA write after the traffic must be taken.
 
-Every test ends with STATUS, the counters, the LAST registers, TMAP_COUNT, TMAP_INDEX and ``irq_o``
-compared with the model after the traffic has drained.
+STATUS and the eight counters are compared with the model each time a test has let its traffic drain, so a
+bit raised without its event shows even where a later event of the test would set it. Every test ends with
+STATUS, the counters, the LAST registers, TMAP_COUNT, TMAP_INDEX and ``irq_o`` compared with the model.
 
 Running
 -------
