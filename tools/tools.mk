@@ -51,6 +51,10 @@ TEAM_SIM_DPI = -sv_lib {lib}
 TEAM_SIM_UNIT_RUN = $(POPPY) sim --stop-after-errors 20 --top {top} --seed {seed} --two-state=random:{seed} \
   --two-state-module {top} --cache {cache} {defines} -f {files} {dpi} {plusargs}
 
+# Equivalence proofs of surviving mutants (dv/mutants/equivalence/ID.equiv): the mutant's module from one
+# cycle of reset against the unchanged RTL; the mutant flow adds --proof and --work
+TEAM_EQUIV_RUN = python3 tools/mutant_equiv.py --gatesyn $(GATESYN) --eqcheck $(EQCHECK) --threads 1 --lib $(SLOW_LIBS)
+
 TEAM_TOOLS = $(GATESYN) $(POPPY)
 TOOL_VERSIONS = $(GATESYN) $(LAYPNR) $(POPPY) $(EQCHECK)
 
