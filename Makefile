@@ -255,6 +255,7 @@ mutants:
 	@test -f dv/mutants/mutants.tsv || \
 	  { echo "ERROR: no mutant table dv/mutants/mutants.tsv"; echo "0 passed, 1 failed"; exit 1; }
 	@TEAM_SIM_RUN='$(TEAM_SIM_RUN)' TEAM_SIM_UNIT_RUN='$(TEAM_SIM_UNIT_RUN)' TEAM_SIM_DPI='$(TEAM_SIM_DPI)' \
+	  TEAM_EQUIV_RUN='$(TEAM_EQUIV_RUN)' \
 	  bash dv/mutants/run.sh --units dv/mutants/units.txt --team-benches '$(MUTANT_TEAM_BENCHES)' \
 	  --jobs $(NPROC) --timeout $(MUTANT_TIMEOUT) $(MUTANT_IDS)
 
@@ -265,6 +266,7 @@ mutants-est:
 	@test -f dv/mutants/est_mutants.tsv || \
 	  { echo "ERROR: no mutant table dv/mutants/est_mutants.tsv"; echo "0 passed, 1 failed"; exit 1; }
 	@TEAM_SIM_RUN='$(TEAM_SIM_RUN)' TEAM_SIM_UNIT_RUN='$(TEAM_SIM_UNIT_RUN)' TEAM_SIM_DPI='$(TEAM_SIM_DPI)' \
+	  TEAM_EQUIV_RUN='$(TEAM_EQUIV_RUN)' \
 	  bash dv/mutants/run.sh --table dv/mutants/est_mutants.tsv --units dv/mutants/est_units.txt \
 	  --team-benches '$(MUTANT_EST_TEAM_BENCHES)' --jobs $(NPROC) --timeout $(MUTANT_TIMEOUT) $(MUTANT_IDS)
 

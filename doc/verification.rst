@@ -309,8 +309,15 @@ retired. M03, M07, M16, M19, M23, M25 and M27 to M31 left because their lines ar
 does not build. M32 to M41 and then M42 were drawn to bring the table back to 30 live rows.
 
 A survivor needs a new test or an equivalence proof. A waived row is listed in ``dv/mutants/waivers.tsv``
-with its reason, and ``dv/mutants/equivalence/ID.eqy`` proves it against the unchanged RTL in every run.
-No row is waived now. The only waiver, M03, left with its row, and its proof with it.
+with its reason. A proof in ``dv/mutants/equivalence/`` is run against the unchanged RTL whenever its row
+survives, and the row counts as proved only if the tool reports a pass. ``ID.equiv`` runs in the
+equivalence checker, which compares the named module of the mutant with the unchanged one from a reset
+(``tools/README.rst`` says how). ``ID.eqy`` runs in eqy where the checker was seen to fail. Its
+partitions are proved by SymbiYosys with ABC's PDR, an unbounded proof, because eqy's sat strategy passed
+a fault in a register's next state here and is refused. The registers whose values differ, with those
+that the argument needs, are left unmatched, so that the partitions that read them hold their logic and
+start from the reset. The comment at the top of each proof says why its fault is equivalent. No row is
+waived now.
 
 Every row runs in the team simulator, unit benches in two states from a random start as Verilator runs
 them, and the top level in four states. The simulator compiles and runs a unit bench in seconds, where a

@@ -24,6 +24,7 @@ units_file=""
 TEAM_SIM_RUN=${TEAM_SIM_RUN:-}
 TEAM_SIM_UNIT_RUN=${TEAM_SIM_UNIT_RUN:-}
 TEAM_SIM_DPI=${TEAM_SIM_DPI:-}
+TEAM_EQUIV_RUN=${TEAM_EQUIV_RUN:-}
 team_benches=""
 jobs=$(nproc 2>/dev/null || echo 2)
 timeout=600
@@ -252,21 +253,58 @@ run_one() {
     echo "error" > "$copy/result"
   fi
 
-  # A survivor with an equivalence proof (dv/mutants/equivalence/ID.eqy) is checked against the unchanged
-  # RTL, which the proof reads from reference/
-  if [ "$(cat "$copy/result")" = survived ] && [ -f "dv/mutants/equivalence/$id.eqy" ]; then
-    mkdir -p "$copy/reference"
-    git archive HEAD rtl | tar -xf - -C "$copy/reference"
-    if (cd "$copy" && TMPDIR=/tmp timeout "$timeout" eqy -f "$root/dv/mutants/equivalence/$id.eqy" -d equivalence) \
-      > "$copy/equivalence.log" 2>&1 </dev/null; then
-      echo "proved" > "$copy/equivalence"
-    else
-      echo "not proved" > "$copy/equivalence"
-    fi
+  if [ "$(cat "$copy/result")" = survived ]; then
+    prove "$id" "$copy"
   fi
 }
-export -f run_one in_team run_control
-export out timeout root team_benches TEAM_SIM_RUN TEAM_SIM_UNIT_RUN TEAM_SIM_DPI
+
+# A survivor's equivalence proof against the unchanged RTL, which the proof reads from reference/ in the
+# mutant's copy: dv/mutants/equivalence/ID.equiv runs in the equivalence checker (TEAM_EQUIV_RUN, set by
+# make), ID.eqy in eqy, each in the copy's proof/ folder. Writes proved or not proved to the copy's
+# equivalence file, and the proof's verdict and seconds to the end of equivalence.log.
+prove() {
+  local id=$1 copy=$2 proof=dv/mutants/equivalence/$1 begin status="" verdict=""
+  [ -f "$copy/$proof.equiv" ] || [ -f "$copy/$proof.eqy" ] || return 0
+  mkdir -p "$copy/reference"
+  git archive HEAD rtl | tar -xf - -C "$copy/reference"
+  rm -rf "$copy/proof" "$copy/equivalence"
+  begin=$(date +%s)
+  if [ -f "$copy/$proof.equiv" ] && [ -f "$copy/$proof.eqy" ]; then
+    verdict="two proofs for one row"
+  elif [ -f "$copy/$proof.equiv" ] && [ -z "$TEAM_EQUIV_RUN" ]; then
+    verdict="no equivalence checker command (TEAM_EQUIV_RUN, set by make)"
+  elif [ -f "$copy/$proof.equiv" ]; then
+    (cd "$copy" && timeout "$timeout" $TEAM_EQUIV_RUN --proof "$proof.equiv" --work "$(pwd)/proof") \
+      > "$copy/equivalence.log" 2>&1 </dev/null
+    status=$?
+    verdict=$(tail -n 1 "$copy/equivalence.log")
+    if [ "$status" -eq 0 ] && [[ "$verdict" == "PASS "* ]]; then
+      verdict=PASS
+    fi
+  # eqy's sat strategy passes partitions that hold registers without checking them here (it passed a
+  # fault in a register's next state), so a proof must use another strategy
+  elif grep -E -q '^[[:space:]]*use[[:space:]]+sat([[:space:]]|$)' "$copy/$proof.eqy"; then
+    verdict="the proof uses the sat strategy"
+  else
+    (cd "$copy" && TMPDIR=/tmp timeout "$timeout" eqy -j "$jobs" -d proof "$proof.eqy") \
+      > "$copy/equivalence.log" 2>&1 </dev/null
+    status=$?
+    verdict=$(grep -E 'DONE \((PASS|FAIL|UNKNOWN|ERROR)' "$copy/equivalence.log" | tail -n 1)
+    if [ "$status" -eq 0 ] && [[ "$verdict" == *"DONE (PASS, rc=0)" ]] &&
+      grep -q 'Successfully proved designs equivalent' "$copy/equivalence.log"; then
+      verdict=PASS
+    fi
+  fi
+  [ "$status" != 124 ] || verdict="time-out after $timeout s"
+  echo "${verdict:-no verdict (exit status $status)}, $(($(date +%s) - begin)) s" >> "$copy/equivalence.log"
+  if [ "$verdict" = PASS ]; then
+    echo "proved" > "$copy/equivalence"
+  else
+    echo "not proved" > "$copy/equivalence"
+  fi
+}
+export -f run_one prove in_team run_control
+export out timeout jobs root team_benches TEAM_EQUIV_RUN TEAM_SIM_RUN TEAM_SIM_UNIT_RUN TEAM_SIM_DPI
 
 # Tests that the team simulator runs, each with its control run
 team_tests=$(cut -f8 "$selected" | sort -u | while read -r test; do in_team "$test" && echo "$test"; done)
