@@ -79,6 +79,9 @@ def check(args):
         return False, f"{work} lies behind a symbolic link, which the checker refuses"
     if not (reference / "rtl").is_dir():
         return False, f"no unchanged RTL in {reference}"
+    missing = [lib for lib in args.lib if not Path(lib).is_file()]
+    if missing:
+        return False, f"missing Liberty file {missing[0]}"
     inputs = work / "in"
     inputs.mkdir(parents=True)
     boxes = []
