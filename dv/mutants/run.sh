@@ -264,6 +264,8 @@ run_one() {
 # equivalence file, and the proof's verdict and seconds to the end of equivalence.log.
 prove() {
   local id=$1 copy=$2 proof=dv/mutants/equivalence/$1 begin status="" verdict=""
+  # M03's proof takes about 11 minutes on two cores, near a test's limit, so a proof gets twice that
+  local limit=$((2 * timeout))
   [ -f "$copy/$proof.equiv" ] || [ -f "$copy/$proof.eqy" ] || return 0
   mkdir -p "$copy/reference"
   git archive HEAD rtl | tar -xf - -C "$copy/reference"
@@ -274,7 +276,7 @@ prove() {
   elif [ -f "$copy/$proof.equiv" ] && [ -z "$TEAM_EQUIV_RUN" ]; then
     verdict="no equivalence checker command (TEAM_EQUIV_RUN, set by make)"
   elif [ -f "$copy/$proof.equiv" ]; then
-    (cd "$copy" && timeout "$timeout" $TEAM_EQUIV_RUN --proof "$proof.equiv" --work "$(pwd)/proof") \
+    (cd "$copy" && timeout "$limit" $TEAM_EQUIV_RUN --proof "$proof.equiv" --work "$(pwd)/proof") \
       > "$copy/equivalence.log" 2>&1 </dev/null
     status=$?
     verdict=$(tail -n 1 "$copy/equivalence.log")
@@ -286,7 +288,7 @@ prove() {
   elif grep -E -q '^[[:space:]]*use[[:space:]]+sat([[:space:]]|$)' "$copy/$proof.eqy"; then
     verdict="the proof uses the sat strategy"
   else
-    (cd "$copy" && TMPDIR=/tmp timeout "$timeout" eqy -j "$jobs" -d proof "$proof.eqy") \
+    (cd "$copy" && TMPDIR=/tmp timeout "$limit" eqy -j "$jobs" -d proof "$proof.eqy") \
       > "$copy/equivalence.log" 2>&1 </dev/null
     status=$?
     verdict=$(grep -E 'DONE \((PASS|FAIL|UNKNOWN|ERROR)' "$copy/equivalence.log" | tail -n 1)
@@ -295,7 +297,7 @@ prove() {
       verdict=PASS
     fi
   fi
-  [ "$status" != 124 ] || verdict="time-out after $timeout s"
+  [ "$status" != 124 ] || verdict="time-out after $limit s"
   echo "${verdict:-no verdict (exit status $status)}, $(($(date +%s) - begin)) s" >> "$copy/equivalence.log"
   if [ "$verdict" = PASS ]; then
     echo "proved" > "$copy/equivalence"
