@@ -55,7 +55,7 @@ TEAM_SIM_UNIT_RUN = $(POPPY) sim --stop-after-errors 20 --top {top} --seed {seed
 # cycle of reset against the unchanged RTL; the mutant flow adds --proof and --work
 TEAM_EQUIV_RUN = python3 tools/mutant_equiv.py --gatesyn $(GATESYN) --eqcheck $(EQCHECK) --threads 1 --lib $(SLOW_LIBS)
 
-TEAM_TOOLS = $(GATESYN) $(POPPY)
+TEAM_TOOLS = $(GATESYN) $(POPPY) $(EQCHECK)
 TOOL_VERSIONS = $(GATESYN) $(LAYPNR) $(POPPY) $(EQCHECK)
 
 # Gate-level runs of the synthesized netlist: reset from an unknown state, then one top-level test.
