@@ -259,6 +259,166 @@ at 1,024 tones comes from ``detector_pace_full``, ``detector_pace_2x2_full`` and
 Every other test passes in both simulators. The four ``back_to_back`` tests are listed in
 ``dv/scripts/known_failures.txt`` for the idle ``m_chan`` cycles at pilot and null tones.
 
+Mutants
+-------
+
+The estimator's mutant table ``dv/mutants/est_mutants.tsv`` runs as the detector's does (verification
+plan, Mutants), with ``make mutants-est`` in ``make ci``. Its 32 rows are the 30 of the first draw and the
+two drawn when E01 and E02 left for not building. E01 and E02 came back with their zero cast to the state
+type, which builds (verification plan, Mutants, for every row that came back). Every row runs in the team simulator, the unit benches and ``est_top`` in two states
+from a random start, each after a passing control run of its test. The table below names the check that
+caught each row in the simulator runs of the present RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Test
+     - Caught by
+   * - E01
+     - ``est_channel``
+     - ``chan_random_full``
+     - survives; proved equivalent (equivalence checker): the IDLE state encodes as 0
+   * - E02
+     - ``est_channel``
+     - ``chan_random_full``
+     - survives; proved equivalent (equivalence checker): the IDLE state encodes as 0
+   * - E03
+     - ``est_channel``
+     - ``chan_random_full``
+     - the bench's pilot check: a pilot reference outside its pass
+   * - E04
+     - ``est_channel``
+     - ``chan_random_full``
+     - the bench's cycle watchdog
+   * - E05
+     - ``est_top``
+     - ``random_mix_a``
+     - the bench's progress check
+   * - E06
+     - ``est_top``
+     - ``random_mix_a``
+     - the bench's progress check
+   * - E07
+     - ``est_top``
+     - ``random_mix_a``
+     - the bench's progress check
+   * - E08
+     - ``est_top``
+     - ``random_mix_a``
+     - model comparison of the ``m_y`` beats
+   * - E09
+     - ``est_top``
+     - ``random_mix_a``
+     - survives; proved equivalent (eqy, PDR): the counter is cleared at the edge that leaves idle
+   * - E10
+     - ``est_top``
+     - ``random_mix_a``
+     - the slot allocator's write-only-taken assertion
+   * - E11
+     - ``est_top``
+     - ``random_mix_a``
+     - the bench's progress check
+   * - E12
+     - ``est_top``
+     - ``random_mix_a``
+     - model comparison of the ``m_y`` beats
+   * - E13
+     - ``est_channel``
+     - ``chan_random_full``
+     - model comparison of the ``m_chan`` beats
+   * - E14
+     - ``est_top``
+     - ``close_symbol_end``
+     - the phase unit's symbols-in-order assertion
+   * - E15
+     - ``est_top``
+     - ``random_mix_a``
+     - the channel scan's read-tone assertion
+   * - E16
+     - ``est_top``
+     - ``random_mix_a``
+     - rotation's set-sent-while-waiting assertion
+   * - E17
+     - ``est_channel``
+     - ``chan_random_full``
+     - the pilot unit's inverse-remainder assertion
+   * - E18
+     - ``est_cordic``
+     - ``cordic_random``
+     - model comparison of the rotations
+   * - E19
+     - ``est_cordic``
+     - ``cordic_random``
+     - model comparison of the rotations
+   * - E20
+     - ``est_top``
+     - ``random_mix_a``
+     - model comparison of the ``m_y`` beats
+   * - E21
+     - ``est_top``
+     - ``random_mix_a``
+     - model comparison of the ``m_chan`` beats
+   * - E22
+     - ``est_top``
+     - ``random_mix_a``
+     - model comparison of the ``m_y`` beats
+   * - E23
+     - ``est_channel``
+     - ``chan_random_full``
+     - survives; proved equivalent (eqy, PDR): the empty output buffer holds valid low in the first cycle
+   * - E24
+     - ``est_top``
+     - ``random_mix_a``
+     - the pilot unit's pilot-tone assertion
+   * - E25
+     - ``est_cordic``
+     - ``cordic_random``
+     - model comparison of the rotations
+   * - E26
+     - ``est_top``
+     - ``registers``
+     - model comparison of the TMAP_DATA read-back
+   * - E27
+     - ``est_top``
+     - ``random_mix_a``
+     - model comparison of the ``m_y`` beats
+   * - E28
+     - ``est_top``
+     - ``err_tone_order``
+     - model comparison of STATUS at the drained point after the clean packet
+   * - E29
+     - ``est_top``
+     - ``y_saturation``
+     - model comparison of the SATURATION counter and STATUS
+   * - E30
+     - ``est_channel``
+     - ``chan_random_full``
+     - model comparison of the ``m_chan`` beats
+   * - E31
+     - ``est_top``
+     - ``commit_timeout``
+     - the bench's progress check: the time-out comes late and the vectors wait
+   * - E32
+     - ``est_top``
+     - ``random_mix_a``
+     - the bench's progress check
+
+The test column of five rows names a test written or changed for it. E14's second write of two into the
+ingress queue in one cycle needs a symbol and its packet's end queued together, which ``close_symbol_end``
+makes with a CMD.CLOSE during a data symbol. E26's TMAP_DATA read-back is read by ``registers``. E28
+raises TONE_ORDER on every beat, which no test saw while STATUS was compared only at the end, after a real
+tone order fault had set the bit: ``err_tone_order`` now drains after its clean packet, where the model
+expects the bit clear. E29 counts a rotated part of exactly -32768 as saturated, and ``y_saturation``
+places parts on that value and its neighbours. E31 counts the commit wait down, so a set without a commit times out late. It stalled ``random_mix_a``
+until the drained-point checks shifted that test's timing, and ``commit_timeout``, which times the
+window, now catches it. E03 survived an earlier hand run in Verilator. E03 sets the
+pilot column's valid at reset, so one column of whatever the unreset column registers hold is taken as
+the reset ends. From the simulator's random start that column makes a pilot reference outside any pass,
+which the bench catches, but in Verilator's start the same test passes, so its kill rests on the start
+state.
+
 Not covered
 -----------
 

@@ -293,31 +293,104 @@ simulator bench ``dv/unit/sorter_sva`` on random keys, listed in ``FORMAL_SVA_BE
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line faults drawn by ``dv/mutants/draw.sh``, 15 in control logic
-and 15 in data paths. These are deliberate test bugs. ``dv/mutants/run.sh`` applies each one only to a
-copy of the committed repository under ``build/mutants/``, never to the product, and runs the row's test
-there. A row counts as killed when its test fails by a check, an assertion or the bench's cycle watchdog.
-A build error or a wall-clock time-out is not a kill. A row whose line has moved since the draw is
-followed by its text, and the table then takes the new line number. ``make mutants`` runs every row, and a
-row of a unit missing from ``dv/mutants/units.txt`` fails. That list holds every unit testbench and the
-top level.
+Each block has its own table of one-line faults: ``dv/mutants/mutants.tsv`` for the detector and
+``dv/mutants/est_mutants.tsv`` for the estimator, whose rows are listed in the estimator's verification
+plan. ``dv/mutants/draw.sh`` drew 30 rows for each, 15 in control logic and 15 in data paths. These are
+deliberate test bugs. ``dv/mutants/run.sh`` applies each one only to a copy of the committed repository
+under ``build/mutants/``, never to the product, and runs the row's test there. A row counts as killed when
+its test fails by a check, an assertion or the bench's cycle watchdog. A build error or a wall-clock
+time-out is not a kill. A row whose line has moved is followed by its text, and the table then takes the
+new line number. ``make mutants`` runs every row of the detector's table and ``make mutants-est`` every
+row of the estimator's, and both run in ``make ci``. A row of a unit missing from ``dv/mutants/units.txt``
+(or ``est_units.txt``) fails.
 
-A row leaves the table only when its line is gone or it does not build, and a later draw only adds rows.
-The draw numbers a new row after the highest ID in any committed version of the table, so a retired ID is
-never reused, and it leaves out the lines of retired rows as well as those of live ones. Twelve rows have
-retired. M03, M07, M16, M19, M23, M25 and M27 to M31 left because their lines are gone, and M36 because it
-does not build. M32 to M41 and then M42 were drawn to bring the table back to 30 live rows.
+A survivor needs a new test or an equivalence proof. A table may waive at most two rows, each listed with
+its reason in ``dv/mutants/waivers.tsv``, and no row is waived. A proof in ``dv/mutants/equivalence/`` runs
+on the mutant's copy against the unchanged RTL whenever its row survives, and the
+row counts as proved only if the tool reports a pass. ``ID.equiv`` runs in the equivalence checker, which
+compares the named module of the mutant with the unchanged one from a reset (``tools/README.rst`` says
+how). ``ID.eqy`` runs in eqy where the checker was seen to fail. Its partitions are proved by SymbiYosys
+with ABC's PDR, an unbounded proof, because eqy's sat strategy passed a fault in a register's next state
+here and is refused. The registers whose values differ, with those that the argument needs, are left
+unmatched, so that the partitions that read them hold their logic. The comment at the top of each proof
+says why its fault is equivalent. The earlier proof of M03, on its old line, used the sat strategy, so it
+proved less than it claimed, and M03 is now proved again on its present line.
 
-A survivor needs a new test or an equivalence proof. A waived row is listed in ``dv/mutants/waivers.tsv``
-with its reason. A proof in ``dv/mutants/equivalence/`` is run against the unchanged RTL whenever its row
-survives, and the row counts as proved only if the tool reports a pass. ``ID.equiv`` runs in the
-equivalence checker, which compares the named module of the mutant with the unchanged one from a reset
-(``tools/README.rst`` says how). ``ID.eqy`` runs in eqy where the checker was seen to fail. Its
-partitions are proved by SymbiYosys with ABC's PDR, an unbounded proof, because eqy's sat strategy passed
-a fault in a register's next state here and is refused. The registers whose values differ, with those
-that the argument needs, are left unmatched, so that the partitions that read them hold their logic and
-start from the reset. The comment at the top of each proof says why its fault is equivalent. No row is
-waived now.
+Rows that came back
+~~~~~~~~~~~~~~~~~~~
+
+Rows used to leave a table when their line was gone or the fault did not build, and later draws added
+rows (M31 to M42, E31 and E32) to keep 30. Every row that ever left has come back with its fault, so the
+tables now hold every row ever drawn: 42 in the detector's (17 control, 25 data) and 32 in the
+estimator's. A row keeps its ID. Where its line was gone, the same fault sits on the line that now does
+the job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault as drawn
+     - Fault now
+     - Why it moved
+   * - M03
+     - ``next_t_bank_o = 1'b0`` to ``1'b1`` in ``dh_chan_column_step``, the T bank when no T write is due
+     - ``t_bank_d = 1'b0`` to ``1'b1``
+     - the write enables and bank are now decoded a cycle early and registered
+   * - M07
+     - ``+`` to ``-`` on the low half in ``zt_full_re`` of ``dh_rotate_preest``
+     - the same in ``zt_sum_re_q``
+     - the sum is registered, with a rounding term that follows the exponent
+   * - M16
+     - ``OFF_OUT + N_TRAIL`` to ``OFF_OUT - N_TRAIL`` in the token that fires a T write
+     - the same in ``b_done``, the token of lane B's finished item
+     - the column step was restructured into lanes
+   * - M19
+     - ``z_ad_q[r]`` given ``'0``
+     - the same
+     - ``y`` became the register copy ``hold_y_a_q``
+   * - M23
+     - ``-`` to ``+`` in ``trial1`` of ``dh_divider``
+     - the same in the digit step function
+     - the first and running steps share one function
+   * - M25
+     - ``next_root`` given ``'0`` on digit 3 in ``dh_isqrt``
+     - the same
+     - the start cycle has its own first digit
+   * - M27
+     - ``hold_y_q`` given ``'0`` in ``dh_rotate_preest``
+     - ``hold_y_a_q`` given ``'0``
+     - the register was split into two copies; the fault is on the first
+   * - M28
+     - ``carry_im_q`` given ``'0`` in ``dh_chan_update``
+     - ``low_carry_im_q`` given ``'0``
+     - the adder has three chunks, and this is the low chunk's carry
+   * - M29
+     - the first bias term added instead of subtracted in ``dh_soft_out``
+     - the bias term added instead of subtracted
+     - the two bias terms of an antenna became one
+   * - M30
+     - ``step_low`` given ``'0`` on the running steps of ``dh_divider``
+     - ``low_q``'s bits given as ``'0`` to the running digit step
+     - the running step reads ``low_q`` directly
+   * - M31
+     - ``best_sym_q[5] <= '0`` to ``'1`` in ``dh_soft_out``
+     - ``best_sym_q[6] <= '0`` to ``'1``
+     - one more stage ahead of it
+   * - M36
+     - ``mod_q1`` given ``'0`` in ``dh_cluster_select``
+     - ``mod_q1`` given ``dh_mod_e'(0)``
+     - the bare ``'0`` did not build for an enum
+   * - E01, E02
+     - ``state_q`` given ``'0`` for ``PILOTS_IDLE`` and ``PASS_IDLE``
+     - ``state_q`` given zero cast to its enum
+     - the bare ``'0`` did not build; both states encode as 0, so the fault changes nothing
+
+No other fault text has ever changed, apart from M18's blanks, which the formatter realigned, and no row
+was ever redrawn. The test column changed for M34 (to the square root's own bench once the preprocessor no
+longer reached its line) and for five estimator rows (estimator verification plan).
+
+Running
+~~~~~~~
 
 Every row runs in the team simulator, unit benches in two states from a random start as Verilator runs
 them, and the top level in four states. The simulator compiles and runs a unit bench in seconds, where a
@@ -325,10 +398,14 @@ Verilator build of each mutant took minutes (the tree layer's about twenty). Bef
 named in the table runs once on the unchanged RTL, and a row counts as killed only if that control run
 passed. A unit bench is elaborated before its run, so a mutant that does not compile is a build error and
 not a kill, and a run ends at its twentieth error, so that a broken design does not fill the disk with
-failed assertions. ``make mutants`` with 4 jobs ran the 10 control runs and the 30 rows in about three
-minutes on the 8-core machine: every control run passed and all 30 rows were killed. The table below
-names the check that caught each row in the earlier runs (Verilator for the unit rows other than the tree
-layer's).
+failed assertions. A proof gets twice a test's time limit. In the first ``.ci/run`` with both tables, on the 8-core machine, ``make mutants``
+took 414 s with every control run passed and all 42 rows killed or proved, and ``make mutants-est`` took
+149 s with 31 of 32 rows killed or proved. E31 survived there and was then given the test that times
+the commit window, which kills it (``make mutants-est MUTANT_IDS=E31``).
+
+The table below names the check that caught each row of the detector. For the rows that never left, it
+comes from the earlier runs (Verilator for the unit rows other than the tree layer's), and for the rows
+that came back from their first run in the simulator.
 
 .. list-table::
    :header-rows: 1
@@ -345,6 +422,10 @@ layer's).
      - ``tree_layer``
      - ``layer_chain``
      - model comparison of the survivor lists (team simulator)
+   * - M03
+     - ``chan_preproc``
+     - ``preproc_random``
+     - survives; proved equivalent (eqy, every partition by PDR)
    * - M04
      - ``top``
      - ``default_k12_mixed``
@@ -357,6 +438,10 @@ layer's).
      - ``top``
      - ``default_k12_mixed``
      - the scoreboard's progress check and a beat mismatch
+   * - M07
+     - ``rotate_preest``
+     - ``rotate_random``
+     - model comparison of the layer parameters
    * - M08
      - ``out_fifo``
      - ``out_fifo_random_backpressure``
@@ -389,6 +474,10 @@ layer's).
      - ``top``
      - ``default_k12_mixed``
      - the channel store's known-response assertion
+   * - M16
+     - ``chan_preproc``
+     - ``preproc_random``
+     - model comparison of the tone records
    * - M17
      - ``tree_layer``
      - ``layer_chain``
@@ -397,6 +486,10 @@ layer's).
      - ``chan_preproc``
      - ``preproc_random``
      - model comparison of ``r_diag``
+   * - M19
+     - ``rotate_preest``
+     - ``rotate_random``
+     - model comparison of the layer parameters
    * - M20
      - ``child_gen``
      - ``random``
@@ -409,14 +502,42 @@ layer's).
      - ``vec_ingress``
      - ``vec_ingress_random``
      - the bench's cycle-by-cycle check of ``s_y_tready``
+   * - M23
+     - ``chan_preproc``
+     - ``preproc_random``
+     - model comparison of the gains and ``r_diag``
    * - M24
      - ``chan_preproc``
      - ``preproc_random``
      - the permutation assertion of the Gram stage
+   * - M25
+     - ``chan_preproc``
+     - ``preproc_random``
+     - the square root's root-tripled and rounded-up assertions
    * - M26
      - ``rotate_preest``
      - ``rotate_random``
      - model comparison of the layer parameters
+   * - M27
+     - ``rotate_preest``
+     - ``rotate_random``
+     - model comparison of the layer parameters
+   * - M28
+     - ``chan_preproc``
+     - ``preproc_random``
+     - the real-pivot assertion of the column step
+   * - M29
+     - ``soft_out``
+     - ``soft_random``
+     - model comparison of the LLRs
+   * - M30
+     - ``chan_preproc``
+     - ``preproc_random``
+     - model comparison of the gains
+   * - M31
+     - ``soft_out``
+     - ``soft_random``
+     - survives every soft output test; proved equivalent (eqy, every partition by PDR, with the check block kept)
    * - M32
      - ``child_gen``
      - ``random``
@@ -426,13 +547,17 @@ layer's).
      - ``preproc_random``
      - the radicand range assertion of the column step
    * - M34
-     - ``chan_preproc``
-     - ``preproc_scale``
-     - model comparison of ``r_off``
+     - ``isqrt``
+     - ``isqrt_random``
+     - the bench's check of the aux bits
    * - M35
      - ``tree_layer``
      - ``layer_chain``
      - model comparison of the survivor lists (team simulator)
+   * - M36
+     - ``child_gen``
+     - ``random``
+     - the box-inside assertion of the cluster rule
    * - M37
      - ``chan_preproc``
      - ``preproc_random``

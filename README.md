@@ -54,7 +54,7 @@ for bit in `doc/algorithm.rst`. `doc/design_review.rst` keeps the review finding
 ## Using it
 
 ```
-make ci        # lint, tests, synthesis lint, coverage, proofs and mutants; the CI command
+make ci        # lint, tests, synthesis lint, coverage, proofs and both mutant tables; the CI command
 make lint      # Verilator -Wall and slang on the 2x2, 4x4 and 8x8 builds of the detector and the estimator
 make test      # all simulations, one line per test and a closing count
 make coverage  # line and branch coverage of rtl/ and the test plan's cover points
@@ -63,7 +63,7 @@ make synth     # synthesis of the default build at the slow corner, reports in b
 make synth TOP=dh_est_top SYNTH_FILELIST=rtl/est_build_4x4.f   # the same for the estimator
 make formal    # SymbiYosys proofs (output order, the whole sorter) and their assertions in the simulator
 make mutants   # the detector's mutant table against its tests
-make mutants-est   # the estimator's mutant table (outside make ci for now)
+make mutants-est   # the estimator's mutant table against its tests
 make pnr       # layout of every unit under the OpenROAD flow, judged by syn/check_layout.py
 make equiv     # equivalence of the routed units and of the synthesized top with the RTL
 make gatesim   # the synthesized top from an unknown state through reset, then one top-level test
@@ -97,7 +97,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed by 33 ps by the layout estimate, worst slack -215 ps by ideal clocks and fan-out wires (total -112 ns), in the preprocessor's scaler and square root, rotation's zt and the soft output's bias sums; the sorter's 124-pin net is gone; 1,039,436 cells, 154,027 flops, 233,221 um^2 with 46 SRAM macros (release 1.0: -49 and -576 ps, 867,959 cells, 54 macros) | `make synth` |
 | Output order, nothing lost or duplicated | proved | unbounded (k-induction) at an output buffer of 4 entries | `make formal` |
 | Sorter keeps exactly the K smallest keys in key order | proved | whole sorter at K_MAX = 4 with 3-bit metrics: root and folded merge tree with its output unbounded (k-induction), the subgroup lists by BMC to depth 7 | `make formal` |
-| Mutants killed (detector) | 30 rows, at most 2 waived | 30 of 30 live rows killed, none waived, every row in the simulator after a passing control run of its test; M34 by the new square-root unit test | `make mutants` (in `make ci`) |
+| Mutants killed or proved equivalent (detector) | 30 rows, at most 2 waived | 42 rows (the 30 drawn and the 12 that had left and came back): 40 killed, M03 and M31 proved equivalent, none waived, every row in the simulator after a passing control run of its test | `make mutants` (in `make ci`) |
 | Line and branch coverage of rtl/ (detector) | 90% each | 99.2% of lines (2,490 of 2,509) and 96.7% of branches (526 of 544) over the whole design; the top level alone reaches 99.2% and 96.5%; per-unit table in the CI log | `make coverage` (in `make ci`) |
 | Test plan's cover points | every bin hit | 82 of 82 bins hit, 81 at the top level; a saturated child metric (`metric_cg`) is reached only by the child generator's unit tests since metrics became relative and 28 bits wide; the RTL's 10 cover properties hit | `make coverage` (in `make ci`) |
 | Layout, unit by unit at full size, 600 MHz at WC and BC | every net routed, no DRC, no negative setup or hold slack | On the release 1.0 RTL: 10 of 10 units pass. All ten: every net routed, 0 router DRC violations, worst setup slack 4.7 ps at WC (tree layer 0) and 103.0 ps at BC, worst hold slack 55.7 ps at WC and 12.6 ps at BC (channel store); 1,162,035 cells and 257,747 um^2 in all (table below). The output buffer and the small units, the only units with chip pins, pass again on the present RTL with the chip outputs' hold check: worst hold slack at a chip output 42.9 ps and 11.9 ps at BC | `make pnr` |
@@ -105,7 +105,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | Synthesized top equal to the RTL | proved (exit 0) | not proved (release 1.0 RTL): the check of the whole 868,349-cell netlist of the RTL before the preprocessor's last change ended undecided (exit 2) after 42 minutes, short of memory at a 6 GB budget, and again after 2,991 s at a 12 GB budget (peak 9.4 GB, the same job run by hand); the top's glue between the units, with every unit a black box, is proved (3,677 cells, exit 0) | `make equiv` |
 | Synthesized top from X: control outputs known after reset | all seven known | on the release 1.0 netlist: all seven known for 64 cycles after release on the 867,959-cell netlist (s_y_tready_o, s_chan_tready_o and pready_o 1, the others 0), 8 s | `make gatesim` |
 | Synthesized top in a top-level test | passes | on the release 1.0 netlist: `smoke_qpsk_k4` passes on the 867,959-cell netlist, every beat checked against the model, 11 s | `make gatesim` |
-| CI time (`.ci/run` on a clean clone, empty HOME) | about 30 minutes, at most 120 | 1,625 s (27 minutes) on this 8-core machine, 12,178 CPU seconds, 283 checks passed, 0 failed, the 4 estimator `back_to_back` tests as listed known failures; the build folder ended at 0.9 GB | `.ci/run` |
+| CI time (`.ci/run` on a clean clone, empty HOME) | about 30 minutes, at most 120 | missed: 2,503 s (42 minutes) on this 8-core machine beside other work, 18,432 CPU seconds (aim 10,000), 285 checks passed and 1 failed (mutant E31, since given a test that kills it), the 4 estimator `back_to_back` tests as listed known failures; the build folder ended at 2.4 GB. The mutant proofs added most of the growth | `.ci/run` |
 
 The accuracy runs use fixed-seed 15-tap Rayleigh channels (100 ns RMS delay), and the harness checks
 every output beat against the bit-exact model. Their SNR points, intervals and run times are in
@@ -117,15 +117,16 @@ uses on any state its reset reaches (its unit tests and every top-level test pas
 with the earlier netlist by the equivalence checker).
 
 CI runs `make ci`: lint, every unit and top-level test, synthesis lint, the coverage report, the proofs and
-every mutant row of the detector, and the estimator's lint, synthesis lint and tests (`est_cmodel`,
-`est_cordic`, `est_channel`, `est_top`, `est_e2e`, in Verilator). The estimator's coverage is not measured yet
-and its mutant table is not yet in CI. Lint, synthesis lint and the proofs start first and run beside the simulations. Every
+every mutant row of both blocks, and the estimator's lint, synthesis lint and tests (`est_cmodel`,
+`est_cordic`, `est_channel`, `est_top`, `est_e2e`, in Verilator). The estimator's coverage is not measured
+yet. Lint, synthesis lint and the proofs start first and run beside the simulations. Every
 Verilator build carries coverage counters, so the coverage report needs no builds of its own, and one build
 serves all tests of a configuration. Verilator builds are split into many C++ files compiled in parallel,
 mostly without optimization, through a compiler cache that shares Verilator's runtime between builds. The
 team simulator runs the tree layer's tests, the sorter benches other than K_MAX 16, every top-level test
-of the builds other than 4x4, a four-state subset of the 4x4 top-level tests, and every mutant row, each
-row after a control run of its test on the unchanged RTL.
+of the builds other than 4x4, a four-state subset of the 4x4 top-level tests, and every mutant row of both
+tables, each row after a control run of its test on the unchanged RTL. A surviving row's equivalence proof
+runs in the equivalence checker or in eqy (`doc/verification.rst`, Mutants).
 
 Cells, flops, SRAM macros and area of each unit, from `make synth` of the default build (build/synth/summary.txt),
 on the present RTL:
@@ -279,7 +280,7 @@ Every figure names the make target that measured it. Targets are the plan's figu
 | 16-QAM SNR for SER 1e-2 through the estimator and the detector, against the detector with the true channel and no phase error, 10 degrees a symbol, 40 ppm, 1 degree rms phase noise | at most 1.5 dB | 0.77 dB (paired 95% interval 0.73 to 0.81 dB), 21.75 against 20.97 dB, 12 packets of 300 data symbols on 980 tones, impairments on the data symbols; with the impairments through the training symbols too, the estimator never reaches 1e-2 (known issues) | `make accuracy-est-ser` |
 | The same with slope tracking off | misses | SER 0.85 at 23 and 30 dB | `make accuracy-est-ser` |
 | Clock, ASAP7 slow corner, whole estimator (4x4, 1,024 tones) | 600 MHz (1,667 ps) | missed: worst slack -113 ps by ideal clocks, at the pilot pass's CORDIC input select; the layout estimate meets the clock by 46 ps; 224,000 cells, 51,002 flops, 122,592 um^2 with the slot and output macros (before the two rounds of pipelining: -159 ps) | `make synth TOP=dh_est_top SYNTH_FILELIST=rtl/est_build_4x4.f` |
-| Mutants (the estimator's own table) | 30 rows, at most 2 waived | not yet in CI: 30 live rows, 23 killed, 7 survived, none waived (2 more retired as not building) | `make mutants-est` (not yet in `make ci`) |
+| Mutants killed or proved equivalent (the estimator's own table) | 30 rows, at most 2 waived | 32 rows (the 30 drawn and E01 and E02, which came back): 28 killed, E01, E02, E09 and E23 proved equivalent, none waived, every row in the simulator | `make mutants-est` (in `make ci`) |
 
 ### Known issues of the estimator
 
@@ -305,15 +306,9 @@ Every figure names the make target that measured it. Targets are the plan's figu
   symbols as well, H carries the mean phase of the training, the pilot references the phase of training
   symbol 0, and the P decoding mixes the streams: the channel MSE floors at -13.1 dB and 16-QAM never reaches
   SER 1e-2 (`dv/accuracy/est_results.rst`). The accuracy figures above keep the training symbols clean.
-- The estimator's mutant table (`dv/mutants/est_mutants.tsv`) is not yet in `make ci`. Run by hand with
-  `make mutants-est`: of the first 30 rows drawn, 2 did not build (E01 and E02 gave an enum state a bare
-  zero) and left the table for E31 and E32, drawn after them. Of the 30 live rows 23 are killed and 7 survive
-  their tests. Three change only a reset value that the logic overwrites before use (E03, E09, E23) and need
-  an equivalence proof or a test that watches the first cycles after reset. E14 (the second of two queue
-  writes in one cycle), E29 (a rotated sample of exactly -32768 counted as saturated), E28 (TONE_ORDER raised
-  on every beat, which `err_tone_order` does not see either) and E31 (the commit wait counting down) need
-  tests that reach them. E26 (TMAP_DATA read-back) was left by `random_mix_a` and is killed by `registers`,
-  which its row now names. The table joins `make ci` once every row is killed or proved.
+- Mutant E03 (the pilot column's valid set at reset) is killed only from the simulator's random start, where
+  the column taken as the reset ends holds values that make a pilot reference outside its pass. In
+  Verilator's start `chan_random_full` passes on it. No test watches the cycle after reset for that column.
 - The plan's proofs of the slot and context allocator and of the two ordering rules (SymbiYosys at small
   N_SLOTS) are not written yet. The allocator, the contexts and both ordering rules are checked by
   assertions in the RTL and by the benches' own checks in every test.
@@ -395,13 +390,19 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
   eleventh, the saturation of `corr_q`, cannot be reached, because |zt| <= 2^23 with ka < 2^16 and
   nvar ia2 / 2^16 <= 524,280. The `start_lo` clamp of the cluster selector cannot be reached
   (k0 is clamped to M-1 before it) and is left in the figure rather than excluded.
-- Mutants: twelve rows have retired since the first draw because their lines are gone (M03, M07, M16, M19,
-  M23, M25, M27 to M31) or they do not build (M36); M32 to M42 were drawn to keep 30 live rows. M03, waived
-  earlier as equivalent, left the table with its line and its waiver, so no test ever killed it.
+- Mutants: the twelve detector rows that had left (M03, M07, M16, M19, M23, M25, M27 to M31 with their lines,
+  M36 for not building) came back with their faults on the lines that now do the same job, so the table
+  holds 42 rows, not the 30 of the requirement, and 17 in control logic rather than half. M31's fault lies in
+  simulation-only check code and is proved equivalent with that code kept. M03's proof takes about 11
+  minutes of each CI run. The earlier proof of M03 used eqy's sat strategy, which passes any partition
+  holding a register here, so it did not prove what it claimed.
 - The sorter's subgroups break equal metrics by arrival order, which relies on survivors arriving in rank
   order with lane 0 first, as the tree layer issues them. The proof assumes this input rule, and the
   subgroup's insertion assertion checks it in simulation.
-- CI time: the last `.ci/run` took 1,625 s on this 8-core machine and 12,178 CPU seconds. The estimator's
+- CI time: the last `.ci/run` took 2,503 s on this 8-core machine and 18,432 CPU seconds, past the aims of
+  30 minutes and 10,000 CPU seconds. It ran beside other work on the machine, and the run before the mutant
+  proofs and the estimator's mutant table took 1,625 s and 12,178 CPU seconds. The mutant proofs (M03 about
+  11 minutes, M31 and E09 a few) run eqy with as many jobs as the machine has cores. The estimator's
   benches added about 5,600 CPU seconds, most of it in the end-to-end bench, which builds the detector's top
   level as well and compiles at -O1 (1,404 CPU seconds, against 422 without optimization, where its long test
   took 223 of its 300 seconds). On a 2-core machine the run would come near the 120-minute limit; it was not
