@@ -401,7 +401,7 @@ not a kill, and a run ends at its twentieth error, so that a broken design does 
 failed assertions. A proof gets twice a test's time limit. In the first ``.ci/run`` with both tables, on the 8-core machine, ``make mutants``
 took 414 s with every control run passed and all 42 rows killed or proved, and ``make mutants-est`` took
 149 s with 31 of 32 rows killed or proved. E31 survived there and was then given the test that times
-the commit window, which kills it (``make mutants-est MUTANT_IDS=E31``).
+the commit window. In the next run both tables had every row killed or proved (408 s and 130 s).
 
 The table below names the check that caught each row of the detector. For the rows that never left, it
 comes from the earlier runs (Verilator for the unit rows other than the tree layer's), and for the rows
