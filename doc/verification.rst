@@ -305,16 +305,16 @@ row of the estimator's, and both run in ``make ci``. A row of a unit missing fro
 (or ``est_units.txt``) fails.
 
 A survivor needs a new test or an equivalence proof. A table may waive at most two rows, each listed with
-its reason in ``dv/mutants/waivers.tsv``, and no row is waived. A proof in ``dv/mutants/equivalence/`` runs
-on the mutant's copy against the unchanged RTL whenever its row survives, and the
-row counts as proved only if the tool reports a pass. ``ID.equiv`` runs in the equivalence checker, which
-compares the named module of the mutant with the unchanged one from a reset (``tools/README.rst`` says
-how). ``ID.eqy`` runs in eqy where the checker was seen to fail. Its partitions are proved by SymbiYosys
-with ABC's PDR, an unbounded proof, because eqy's sat strategy passed a fault in a register's next state
-here and is refused. The registers whose values differ, with those that the argument needs, are left
-unmatched, so that the partitions that read them hold their logic. The comment at the top of each proof
-says why its fault is equivalent. The earlier proof of M03, on its old line, used the sat strategy, so it
-proved less than it claimed, and M03 is now proved again on its present line.
+its reason in ``dv/mutants/waivers.tsv``, and no row is waived. A proof in ``dv/mutants/equivalence/``
+runs on the mutant's copy against the unchanged RTL whenever its row survives, and the row counts as
+proved only if the tool reports a pass. ``ID.equiv`` runs in the equivalence checker, which compares the
+named module of the mutant with the unchanged one from a reset (``tools/README.rst`` says how). ``ID.eqy``
+runs in eqy where the checker was seen to fail. Its partitions are proved by SymbiYosys with ABC's PDR, an
+unbounded proof, because eqy's sat strategy passed a fault in a register's next state here and is refused.
+The registers whose values differ, with those that the argument needs, are left unmatched, so that the
+partitions that read them hold their logic. The comment at the top of each proof says why its fault is
+equivalent. The earlier proof of M03, on its old line, used the sat strategy, so it proved less than it
+claimed, and M03 is now proved again on its present line.
 
 Rows that came back
 ~~~~~~~~~~~~~~~~~~~
@@ -398,10 +398,11 @@ Verilator build of each mutant took minutes (the tree layer's about twenty). Bef
 named in the table runs once on the unchanged RTL, and a row counts as killed only if that control run
 passed. A unit bench is elaborated before its run, so a mutant that does not compile is a build error and
 not a kill, and a run ends at its twentieth error, so that a broken design does not fill the disk with
-failed assertions. A proof gets twice a test's time limit. In the first ``.ci/run`` with both tables, on the 8-core machine, ``make mutants``
-took 414 s with every control run passed and all 42 rows killed or proved, and ``make mutants-est`` took
-149 s with 31 of 32 rows killed or proved. E31 survived there and was then given the test that times
-the commit window. In the next run both tables had every row killed or proved (408 s and 130 s).
+failed assertions. A proof gets twice a test's time limit. In the first ``.ci/run`` with both tables, on
+the 8-core machine, ``make mutants`` took 414 s with every control run passed and all 42 rows killed or
+proved, and ``make mutants-est`` took 149 s with 31 of 32 rows killed or proved. E31 survived there and
+was then given the test that times the commit window. In the next run both tables had every row killed or
+proved (408 s and 130 s).
 
 The table below names the check that caught each row of the detector. For the rows that never left, it
 comes from the earlier runs (Verilator for the unit rows other than the tree layer's), and for the rows

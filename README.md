@@ -393,9 +393,9 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
 - Mutants: the twelve detector rows that had left (M03, M07, M16, M19, M23, M25, M27 to M31 with their lines,
   M36 for not building) came back with their faults on the lines that now do the same job, so the table
   holds 42 rows, not the 30 of the requirement, and 17 in control logic rather than half. M31's fault lies in
-  simulation-only check code and is proved equivalent with that code kept. M03's proof takes about 11
-  minutes of each CI run. The earlier proof of M03 used eqy's sat strategy, which passes any partition
-  holding a register here, so it did not prove what it claimed.
+  simulation-only check code and is proved equivalent with that code kept. The earlier proof of M03 used
+  eqy's sat strategy, which passes any partition holding a register here, so it did not prove what it
+  claimed.
 - The sorter's subgroups break equal metrics by arrival order, which relies on survivors arriving in rank
   order with lane 0 first, as the tree layer issues them. The proof assumes this input rule, and the
   subgroup's insertion assertion checks it in simulation.
