@@ -1,33 +1,52 @@
 #!/usr/bin/env bash
-# Layout of the units in syn/units.txt: gatesyn per unit, then laypnr under the OpenROAD flow
-# Words: build_dir file_list threads cores units liberty...
+# Layout of the units of each block's unit list: gatesyn per unit, then laypnr under the OpenROAD flow
+# Words: build_dir threads cores 'units' 'list:file_list ...' liberty...
 set -u
 if [ $# -lt 6 ]; then
-  echo "usage: tools/pnr.sh BUILD_DIR FILE_LIST THREADS CORES 'UNITS' LIB..." >&2
+  echo "usage: tools/pnr.sh BUILD_DIR THREADS CORES 'UNITS' 'UNIT_LIST:FILE_LIST ...' LIB..." >&2
   exit 2
 fi
 build=$1
-file_list=$2
-threads=$3
-cores=$4
-units=$5
+threads=$2
+cores=$3
+requested=$4
+lists=$5
 shift 5
 root=$(pwd)
+case $build in
+  /*) ;;
+  *) build=$root/$build ;;
+esac
 laypnr=$(command -v "${LAYPNR:-laypnr}") || { echo "ERROR: laypnr not found"; exit 1; }
 command -v "${GATESYN:-gatesyn}" >/dev/null || { echo "ERROR: gatesyn not found"; exit 1; }
 [ -n "${FLOW_HOME:-}" ] || { echo "ERROR: FLOW_HOME is not set"; exit 1; }
-[ -n "$units" ] || units=$(awk '!/^#/ && NF {print $1}' syn/units.txt)
 
+# Each unit with the file list of its block, in list order; every requested unit must be listed
 failed=""
-for unit in $units; do
-  line=$(awk -v unit="$unit" '$1 == unit' syn/units.txt)
-  if [ -z "$line" ]; then
-    echo "ERROR: unit $unit is not listed in syn/units.txt"
-    failed="$failed $unit"
-    continue
-  fi
-  read -r name module parameters <<< "$line"
-  work=$root/$build/pnr/$name
+plan=()
+unit_lists=()
+for entry in $lists; do
+  list=${entry%%:*}
+  file_list=${entry#*:}
+  [ -f "$list" ] || { echo "ERROR: no unit list $list"; exit 1; }
+  [ -f "$file_list" ] || { echo "ERROR: no file list $file_list"; exit 1; }
+  unit_lists+=("$list")
+  for name in $(awk '!/^#/ && NF {print $1}' "$list"); do
+    if [ -z "$requested" ] || [[ " $requested " == *" $name "* ]]; then
+      plan+=("$name:$list:$file_list")
+    fi
+  done
+done
+for name in $requested; do
+  [[ " ${plan[*]} " == *" $name:"* ]] || { echo "ERROR: unit $name is not in any unit list"; failed="$failed $name"; }
+done
+
+units=""
+for item in "${plan[@]}"; do
+  IFS=: read -r name list file_list <<< "$item"
+  units="$units $name"
+  read -r _ module parameters <<< "$(awk -v unit="$name" '$1 == unit' "$list")"
+  work=$build/pnr/$name
   rm -rf "$work"
   mkdir -p "$work/synth"
   begin=$(date +%s)
@@ -60,5 +79,7 @@ for unit in $units; do
   [ $status -eq 0 ] || { tail -n 20 "$work/flow.log"; failed="$failed $name"; }
 done
 
-python3 syn/check_layout.py --work "$build/pnr" $units || failed="$failed check"
+[ -z "$units" ] || python3 syn/check_layout.py --work "$build/pnr" ${unit_lists[@]/#/--units } $units ||
+  failed="$failed check"
+[ -n "$units" ] || { echo "ERROR: no unit to lay out"; failed="$failed none"; }
 [ -z "$failed" ] || { echo "ERROR: layout failed:$failed"; exit 1; }

@@ -104,12 +104,12 @@ define EQUIV_RECIPE
 	  --lib $(SLOW_LIBS) 2>&1 | tee $(EQCHECK_DIR)/summary.txt; exit $${PIPESTATUS[0]}
 endef
 
-# Layout unit by unit (syn/units.txt, or the names in PNR_UNITS): synthesis, then the router under the
-# OpenROAD flow with syn/config.mk, at NUM_CORES cores
+# Layout unit by unit (every unit of PNR_LISTS, or the names in PNR_UNITS): synthesis, then the router
+# under the OpenROAD flow with syn/config.mk, at NUM_CORES cores
 PNR_UNITS ?=
 NUM_CORES ?= 3
 define PNR_RECIPE
 	@for lib in $(SLOW_LIBS); do test -f $$lib || { echo "ERROR: missing $$lib"; exit 1; }; done
-	GATESYN=$(GATESYN) LAYPNR=$(LAYPNR) tools/pnr.sh $(BUILD) $(SYNTH_FILELIST) $(NPROC) $(NUM_CORES) \
-	  "$(PNR_UNITS)" $(SLOW_LIBS)
+	GATESYN=$(GATESYN) LAYPNR=$(LAYPNR) tools/pnr.sh $(BUILD) $(NPROC) $(NUM_CORES) "$(PNR_UNITS)" \
+	  "$(PNR_LISTS)" $(SLOW_LIBS)
 endef
