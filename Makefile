@@ -28,8 +28,11 @@ filelist = rtl/build_$(1).f
 endif
 ELAB_FILELIST = $(call filelist,$(DEFAULT_BUILD))
 SYNTH_FILELIST = $(call filelist,$(DEFAULT_BUILD))
+EST_SYNTH_FILELIST = rtl/est_build_$(DEFAULT_BUILD).f
+# Each block's layout units with the file list of its default build
+PNR_LISTS = syn/units.txt:$(SYNTH_FILELIST) syn/est_units.txt:$(EST_SYNTH_FILELIST)
 
-.PHONY: help lint test coverage coverage-report elab elab-one mutants-est synth gatesim pnr ci formal mutants versions \
+.PHONY: help lint test coverage coverage-report elab elab-one mutants-est synth synth-one gatesim pnr ci formal mutants versions \
   print-team-tools partial-lists clean
 
 help:
@@ -37,9 +40,9 @@ help:
 	@echo "make test   unit and top-level simulations"
 	@echo "make coverage line and branch coverage of rtl/ and the plan's cover points, from make test's builds"
 	@echo "make elab   synthesis lint of the default build"
-	@echo "make synth  synthesis of the default build at the slow corner"
+	@echo "make synth  synthesis of both blocks' default builds at the slow corner (build/synth, build/synth_est)"
 	@echo "make gatesim reset from X and one top-level test on the synthesized netlist (NETLIST=...)"
-	@echo "make pnr    layout of each unit of syn/units.txt, or of PNR_UNITS, at both corners"
+	@echo "make pnr    layout of each unit of syn/units.txt and syn/est_units.txt, or of PNR_UNITS, at both corners"
 	@echo "make ci     lint, test, elab, coverage, formal and both mutant tables with one closing count"
 	@echo "make formal every proof under dv/formal, and the same properties as assertions in the simulator"
 	@echo "make mutants the mutant table's rows of the units in dv/mutants/units.txt"
@@ -136,7 +139,13 @@ elab: partial-lists
 elab-one:
 	$(ELAB_RECIPE)
 
+# The detector's default build, then the channel estimator's
 synth: partial-lists
+	$(SYNTH_RECIPE)
+	@$(MAKE) --no-print-directory synth-one TOP=$(EST_TOP) SYNTH_FILELIST=$(EST_SYNTH_FILELIST) \
+	  SYNTH_DIR=$(BUILD)/synth_est
+
+synth-one:
 	$(SYNTH_RECIPE)
 
 gatesim:

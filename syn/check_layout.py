@@ -133,31 +133,36 @@ def check_unit(work, name):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--work", default="build/pnr", help="folder that holds one flow work folder per unit")
-    parser.add_argument("--units", default="syn/units.txt", help="list of units, one 'name module' a line")
-    parser.add_argument("names", nargs="*", help="units to check; all of the list by default")
+    parser.add_argument("--units", action="append",
+                        help="a list of units, one 'name module' a line (repeated for each block; "
+                        "syn/units.txt and syn/est_units.txt by default)")
+    parser.add_argument("names", nargs="*", help="units to check; all of the lists by default")
     args = parser.parse_args()
+    args.units = args.units or ["syn/units.txt", "syn/est_units.txt"]
 
-    listed = [line.split()[0] for line in Path(args.units).read_text().splitlines()
-              if line.strip() and not line.startswith("#")]
+    listed = []
+    for units in args.units:
+        listed += [line.split()[0] for line in Path(units).read_text().splitlines()
+                   if line.strip() and not line.startswith("#")]
     names = args.names or listed
     unknown = [name for name in names if name not in listed]
     if unknown:
-        sys.exit(f"ERROR: not in {args.units}: {' '.join(unknown)}")
+        sys.exit(f"ERROR: not in {' '.join(args.units)}: {' '.join(unknown)}")
 
     columns = ("unit", "cells", "area um2", "WNS WC", "TNS WC", "WNS BC", "TNS BC", "hold WC", "hold BC",
                "DRC", "unrouted", "result")
-    print(("{:<14}" + "{:>10}" * (len(columns) - 1)).format(*columns))
+    print(("{:<16}" + "{:>10}" * (len(columns) - 1)).format(*columns))
     failed = 0
     for name in names:
         try:
             row = check_unit(Path(args.work), name)
         except ReportError as error:
-            print(f"{name:<14}" + " " * 90 + "FAIL")
+            print(f"{name:<16}" + " " * 90 + "FAIL")
             print(f"  {error}")
             failed += 1
             continue
         unrouted = row["unrouted"] + row["wiring"]
-        print(f"{name:<14}{row['cells']:>10}{row['area']:>10.0f}"
+        print(f"{name:<16}{row['cells']:>10}{row['area']:>10.0f}"
               f"{row['wns_WC']:>10.1f}{row['tns_WC']:>10.1f}{row['wns_BC']:>10.1f}{row['tns_BC']:>10.1f}"
               f"{row['hold_WC']:>10.1f}{row['hold_BC']:>10.1f}{row['drc']:>10}{unrouted:>10}"
               f"{'PASS' if row['pass'] else 'FAIL':>10}")
