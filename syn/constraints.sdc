@@ -77,6 +77,32 @@ switch -glob -- $design {
   dh_tree_layer* -
   dh_soft_out {
   }
+  dh_est_small_units {
+    set chip_ports {rst_ni paddr_i psel_i penable_i pwrite_i pwdata_i pstrb_i pprot_i prdata_o pready_o pslverr_o
+      irq_o}
+    set logic_ports {tmap_wr_o tmap_busy_i}
+  }
+  dh_est_ingress {
+    set chip_ports {s_fft_tvalid_i s_fft_tready_o s_fft_tdata_i s_fft_tuser_i s_fft_tlast_i}
+    set logic_ports {tmap_wr_i tmap_busy_o slot_alloc_o slot_release_o slots_in_use_i ctx_take_o ctx_oldest_o
+      train_valid_o train_ready_i train_desc_o data_valid_o data_ready_i data_desc_o}
+  }
+  dh_est_slots {
+    # Read data is registered after the macros and their read mux, so it leaves from flops
+    set logic_ports {alloc_i release_ingress_i ch_rd_en_i ph_rd_en_i ph_rd_addr_i dp_rd_en_i in_use_o}
+  }
+  dh_est_channel {
+    set chip_ports {m_chan_tvalid_o m_chan_tready_i m_chan_tdata_o m_chan_tuser_o m_chan_tlast_o}
+    set logic_ports {train_valid_i train_ready_o train_desc_i ctx_oldest_i tmap_wr_i rd_en_o set_sent_o}
+  }
+  dh_est_phase {
+    set logic_ports {data_valid_i data_ready_o data_desc_i ctx_take_i rd_en_o rd_addr_o rot_ready_i}
+  }
+  dh_est_rotate {
+    set chip_ports {m_y_tvalid_o m_y_tready_i m_y_tdata_o m_y_tuser_o m_y_tlast_o commit_i}
+    # The ready is the inverse of a flop, which counts as a gate
+    set logic_ports {rot_ready_o set_sent_i ctx_take_i rd_en_o}
+  }
   default {
     error "no port budgets for design $design"
   }
@@ -123,7 +149,7 @@ foreach port [all_outputs] {
   set_output_delay -min [expr {-$min_share($kind) * $clock_period}] -clock clk_i -reference_pin $reference_pin $port
 }
 
-# The chip's reset pin (of the top and of the small units) only reaches the asynchronous inputs of the
+# The chip's reset pin (of each top and of its small units) only reaches the asynchronous inputs of the
 # reset synchronizer, whose release is retimed to the clock inside, so no path from the pin is timed.
 # Another unit's reset comes from that synchronizer and fans out to every flop unbuffered until
 # placement, so it is left untimed here and timed from the clock tree step on by the layout settings.
