@@ -8,6 +8,10 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 NUMBER = r"-?\d+(?:\.\d+)?"
+# The requirements' 600 MHz clock, as the constraints give it
+CLOCK_PERIOD_PS = 1667.0
+# Names shown in a one-line reason
+SHOWN = 3
 
 
 class ReportError(Exception):
@@ -78,6 +82,92 @@ def nets(path, sections):
     return values
 
 
+def section_lines(path, sections, name):
+    if name not in sections:
+        raise ReportError(f"{path}: no section '{name}'")
+    return [line.strip() for line in sections[name] if line.strip()]
+
+
+def count_line(path, name, counts, key, listed):
+    """The one count line of a section, which must agree with the lines it counts."""
+    if len(counts.get(key, [])) != 1:
+        raise ReportError(f"{path}: {len(counts.get(key, []))} '{key}' lines in '{name}'")
+    count = counts[key][0]
+    if count != listed:
+        raise ReportError(f"{path}: '{key}' says {count} in '{name}', which lists {listed}")
+    return count
+
+
+def counted(items, one, many):
+    """'2 inputs lack a delay: a (min), b (max)', with at most SHOWN names."""
+    text = f"{len(items)} {one if len(items) == 1 else many}: " + ", ".join(items[:SHOWN])
+    return text + (f" and {len(items) - SHOWN} more" if len(items) > SHOWN else "")
+
+
+def clock_problems(path, sections):
+    """Every clock must run at the required period."""
+    clocks = {}
+    for line in section_lines(path, sections, "clocks"):
+        row = re.fullmatch(rf"clock (\S+) ({NUMBER})", line)
+        if not row:
+            raise ReportError(f"{path}: cannot parse line in 'clocks': {line!r}")
+        clocks[row.group(1)] = float(row.group(2))
+    if not clocks:
+        return ["no clock in the constraints"]
+    return [f"clock {name} has a period of {period:g} ps, not {CLOCK_PERIOD_PS:g} ps"
+            for name, period in clocks.items() if abs(period - CLOCK_PERIOD_PS) > 0.001]
+
+
+def port_delay_problems(path, sections):
+    """Every input but the clock, and every output, needs a min and a max delay."""
+    lacking = {"input": [], "output": []}
+    counts = {}
+    for line in section_lines(path, sections, "port delays"):
+        port = re.fullmatch(r"(input|output) (\S+) lacks( max)?( min)?", line)
+        count = re.fullmatch(r"(inputs|outputs) lacking a delay (\d+)", line)
+        if port and (port.group(3) or port.group(4)):
+            limits = " and ".join(limit.strip() for limit in port.group(3, 4) if limit)
+            lacking[port.group(1)].append(f"{port.group(2)} ({limits})")
+        elif count:
+            counts.setdefault(count.group(1), []).append(int(count.group(2)))
+        else:
+            raise ReportError(f"{path}: cannot parse line in 'port delays': {line!r}")
+    problems = []
+    for direction, ports in lacking.items():
+        if count_line(path, "port delays", counts, f"{direction}s", len(ports)):
+            problems.append(counted(ports, f"{direction} lacks a delay", f"{direction}s lack a delay"))
+    return problems
+
+
+def endpoint_problems(path, sections):
+    """Every timing endpoint must be constrained."""
+    endpoints = []
+    counts = {}
+    for line in section_lines(path, sections, "unconstrained endpoints"):
+        endpoint = re.fullmatch(r"endpoint (\S+)", line)
+        count = re.fullmatch(r"unconstrained endpoints (\d+)", line)
+        if endpoint:
+            endpoints.append(endpoint.group(1))
+        elif count:
+            counts.setdefault("unconstrained endpoints", []).append(int(count.group(1)))
+        else:
+            raise ReportError(f"{path}: cannot parse line in 'unconstrained endpoints': {line!r}")
+    if count_line(path, "unconstrained endpoints", counts, "unconstrained endpoints", len(endpoints)):
+        return [counted(endpoints, "unconstrained endpoint", "unconstrained endpoints")]
+    return []
+
+
+def constraint_problems(path, sections):
+    """Reasons to fail from the clocks, port delays and endpoints; a section that cannot be read is one."""
+    problems = []
+    for check in (clock_problems, port_delay_problems, endpoint_problems):
+        try:
+            problems += check(path, sections)
+        except ReportError as error:
+            problems.append(str(error))
+    return problems
+
+
 def drc_count(path):
     """Violations left by the detailed router; its report lists one per 'violation type' line."""
     count = 0
@@ -125,8 +215,10 @@ def check_unit(work, name):
     row["unrouted"] = net_counts["unrouted"]
     row["wiring"] = net_counts["wiring faults"]
     row["drc"] = drc_count(reports / "5_route_drc.rpt")
+    row["problems"] = constraint_problems(corner_path, sections)
     timing_ok = all(row[f"wns_{corner}"] >= 0 and row[f"hold_{corner}"] >= 0 for corner in CORNERS)
-    row["pass"] = timing_ok and row["unrouted"] == 0 and row["wiring"] == 0 and row["drc"] == 0
+    row["pass"] = (timing_ok and row["unrouted"] == 0 and row["wiring"] == 0 and row["drc"] == 0
+                   and not row["problems"])
     return row
 
 
@@ -166,6 +258,8 @@ def main():
               f"{row['wns_WC']:>10.1f}{row['tns_WC']:>10.1f}{row['wns_BC']:>10.1f}{row['tns_BC']:>10.1f}"
               f"{row['hold_WC']:>10.1f}{row['hold_BC']:>10.1f}{row['drc']:>10}{unrouted:>10}"
               f"{'PASS' if row['pass'] else 'FAIL':>10}")
+        for problem in row["problems"]:
+            print(f"  {problem}")
         failed += not row["pass"]
     print(f"{len(names) - failed} of {len(names)} units pass")
     return 1 if failed else 0

@@ -155,7 +155,9 @@ layers (they differ by layer), the channel preprocessor and store (with its 40 S
 output, the output buffer (7 macros) and, as one group, the four small units (reset synchronizer,
 registers and both ingresses, `syn/dh_small_units.sv`). `syn/check_layout.py` reads the flow's reports and
 judges each unit at the slow (WC) and fast (BC) corners at 600 MHz; it fails on a missing report or section
-or a line it cannot parse.
+or a line it cannot parse. It also fails a unit whose clock period is not 1,667 ps, that has an input (other
+than the clock) or an output without both a minimum and a maximum delay, or that has an unconstrained
+timing endpoint, and prints the reason under the unit's row.
 
 The SDC gives each unit the budget at its ports that the top gives it, as its comment states: an input
 driven straight from a flop of another unit arrives at 15% of the period and one that passes logic at 50%,
