@@ -68,8 +68,10 @@ for item in "${plan[@]}"; do
   echo "== $name: layout of $top ($(date +%H:%M))"
   synth_end=$(date +%s)
 
-  # The flow, with the netlist in place of its own synthesis
-  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" DH_TOP="$top" \
+  # The flow, with the netlist in place of its own synthesis, and the router's wiring check for the
+  # corner report
+  DH_WIRING_CHECK="$root/tools/wiring_check.tcl" \
+    make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" DH_TOP="$top" \
     DH_UNIT="$name" OPENROAD_EXE="$laypnr" SYNTH_NETLIST_FILES="$work/synth/netlist.v" NUM_CORES="$cores" \
     > "$work/flow.log" 2>&1
   status=$?
