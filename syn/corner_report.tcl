@@ -185,5 +185,9 @@ foreach net [[ord::get_db_block] getNets] {
 append_line $report "== nets"
 append_line $report "routed $routed"
 append_line $report "unrouted $unrouted"
-append_line $report "wiring faults [check_wiring]"
+# Opens and dead ends by metal alone, from the router's own check in the hook that the layout script names;
+# without it the line is missing and the layout check fails
+if {[info exists ::env(DH_WIRING_CHECK)]} {
+  source $::env(DH_WIRING_CHECK)
+}
 append_line $report "== end"
