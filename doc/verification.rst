@@ -70,6 +70,11 @@ TREADY or PREADY is high in reset.
    * - ``throughput_chan_storm``
      - ``throughput_qpsk`` with sets of one to four tones back to back on s_chan, mixed with beats before
        column 0, dropped tones, sets that end on a dropped tone and sets with no tone
+   * - ``commit_last_record``
+     - sets whose last written tone gets a channel that neither bank held for it, ending on that tone, on
+       that tone written twice or on a dropped tone behind it, with a vector on that tone taken on each
+       edge from one before the commit to three after it; the commit latency from TLAST and from the last
+       written beat
 
 The list goes on with these tests, which were also run by hand over many seeds (below).
 

@@ -62,6 +62,7 @@ package dh_tb_test_pkg;
         "register_decode": register_decode();
         "tone_range": tone_range();
         "commit_readers": commit_readers();
+        "commit_last_record": commit_last_record();
         "chan_fields": chan_fields();
         "throughput_chan_storm": throughput_chan_storm();
         "datapath_extremes": datapath_extremes();
@@ -1573,6 +1574,182 @@ package dh_tb_test_pkg;
       drain();
       check_counters();
       $display("MEASURE commit_readers hold_max=%0d", hold_max);
+    endtask
+
+    // Sets whose last written tone gets a channel that neither bank held for it, each with one vector on
+    // that tone aimed at an edge from one before the commit to three after it. A set ends on that tone,
+    // on the same tone written twice (the second one wins), or on a dropped tone behind it, in which case
+    // the commit waits for the preprocessor to empty. A set whose vector misses its edge is sent again,
+    // aimed with the latency it measured.
+    dh_tb_tone_t bank_channel[int];
+
+    function bit same_channel(dh_tb_tone_t a, dh_tb_tone_t b);
+      for (int c = 0; c < N_ANT; c++) begin
+        for (int r = 0; r < N_ANT; r++) begin
+          if (a.re[c][r] != b.re[c][r] || a.im[c][r] != b.im[c][r]) return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    // A channel for the tone that differs from avoid and from the tone's channel in either bank
+    function dh_tb_tone_t unlike_banks(int tone_index, dh_tb_tone_t avoid);
+      dh_tb_tone_t tone;
+      bit clash;
+      do begin
+        tone = random_tone(random_nvar());
+        clash = same_channel(tone, avoid);
+        for (int b = 0; b < 2; b++) begin
+          if (bank_channel.exists(b * N_TONES + tone_index)) begin
+            clash |= same_channel(tone, bank_channel[b*N_TONES+tone_index]);
+          end
+        end
+      end while (clash);
+      return tone;
+    endfunction
+
+    // Shapes: 0 ends on the tone, 1 on the tone written twice, 2 on a tone out of range after it,
+    // 3 on another copy of the tone cut short by TLAST, which must leave the written one in place
+    task last_record_set(int shape, int offset, int tones[$], int last, int latency, output int met,
+                         output int tlast_latency, output int written_latency);
+      int loading = sb.active_bank ? 0 : 1;
+      int unsigned commits_before = sb.commits;
+      int unsigned ended_before = sb.sets_ended;
+      int unsigned written_beats = sb.chan_beats;
+      int unsigned accepted_before;
+      int unsigned waited = 0;
+      longint unsigned written_edge = 0;
+      longint unsigned aimed_edge = 0;
+      longint unsigned target;
+      int others[$];
+      dh_tb_tone_t first;
+      dh_tb_tone_t final_tone;
+      dh_tb_tone_t dropped = random_tone(random_nvar());
+
+      foreach (tones[i]) if (tones[i] != last) others.push_back(tones[i]);
+      others.shuffle();
+      first = unlike_banks(last, channel[last]);
+      final_tone = (shape == 1) ? unlike_banks(last, first) : first;
+      foreach (others[i]) begin
+        dh_tb_tone_t kept = channel[others[i]];
+        kept.nvar = random_nvar();
+        queue_tone(others[i], kept, 1'b0);
+        bank_channel[loading*N_TONES+others[i]] = kept;
+      end
+      if (shape == 1) queue_tone(last, first, 1'b0);
+      queue_tone(last, final_tone, shape < 2);
+      bank_channel[loading*N_TONES+last] = final_tone;
+      written_beats += N_ANT * (others.size() + ((shape == 1) ? 2 : 1));
+      if (shape == 2) begin
+        for (int c = 0; c < N_ANT; c++) chan_drv.push(chan_beat(dropped, N_TONES + last, c, c == N_ANT - 1));
+      end else if (shape == 3) begin
+        for (int c = 0; c < N_ANT - 1; c++) chan_drv.push(chan_beat(dropped, last, c, c == N_ANT - 2));
+      end
+
+      while (sb.sets_ended == ended_before) begin
+        @(negedge ctrl.clk);
+        if (written_edge == 0 && sb.chan_beats >= written_beats) written_edge = sb.cycle;
+      end
+
+      // Another tone while the commit is pending, so the look-up address is not the last tone's
+      queue_vector(others[$urandom_range(others.size() - 1)]);
+      wait_y_backlog(0);
+
+      // A vector pushed after the falling edge that follows edge c is taken at edge c + 2
+      target = sb.tlast_cycle + 64'(latency + offset);
+      while (sb.cycle + 2 < target) @(negedge ctrl.clk);
+      #1;
+      accepted_before = sb.vec_in;
+      queue_vector(last);
+      queue_vector(others[$urandom_range(others.size() - 1)]);
+      while ((aimed_edge == 0 || sb.commits == commits_before) && waited < WAIT_BOUND) begin
+        @(negedge ctrl.clk);
+        waited++;
+        if (aimed_edge == 0 && sb.vec_in != accepted_before) aimed_edge = sb.last_accept_cycle;
+      end
+      sb.check(aimed_edge != 0 && sb.commits == commits_before + 1,
+               $sformatf("shape %0d: aimed vector taken at edge %0d, %0d commits", shape, aimed_edge,
+                         sb.commits - commits_before));
+      met = int'(aimed_edge) - int'(sb.last_commit_cycle);
+      tlast_latency = int'(sb.last_commit_cycle - sb.tlast_cycle);
+      written_latency = int'(sb.last_commit_cycle - written_edge);
+      wait_y_backlog(0);
+    endtask
+
+    task commit_last_record();
+      string shape_name[4] = '{"new_tone", "repeated_tone", "dropped_range", "dropped_tlast"};
+      int tones[$];
+      int spacing = N_TONES / 4;
+      int base = $urandom_range(spacing - 1);
+      int latency[4];
+      int tlast_min[4];
+      int tlast_max[4];
+      int written_min[4];
+      int written_max[4];
+      int previous = -1;
+      string missed = "";
+      string line;
+      power_on();
+      configure(k_small(), mixed_modulation());
+      sink.always_ready();
+      y_drv.valid_percent = 100;
+      chan_drv.valid_percent = 100;
+      for (int q = 0; q < 4; q++) tones.push_back(base + q * spacing);
+
+      // Both banks hold every tone
+      for (int set = 0; set < 2; set++) begin
+        int loading = sb.active_bank ? 0 : 1;
+        foreach (tones[i]) begin
+          dh_tb_tone_t tone = random_tone(random_nvar());
+          queue_tone(tones[i], tone, i == tones.size() - 1);
+          bank_channel[loading*N_TONES+tones[i]] = tone;
+        end
+        wait_commits(set + 1);
+      end
+      for (int s = 0; s < 4; s++) begin
+        latency[s] = int'(sb.last_commit_cycle - sb.tlast_cycle);
+        tlast_min[s] = COMMIT_BOUND * 4;
+        tlast_max[s] = 0;
+        written_min[s] = COMMIT_BOUND * 4;
+        written_max[s] = 0;
+      end
+
+      for (int round = 0; round < 2; round++) begin
+        for (int shape = 0; shape < 4; shape++) begin
+          for (int offset = -1; offset <= 3; offset++) begin
+            int met = offset - 100;
+            for (int attempt = 0; attempt < 4 && met != offset; attempt++) begin
+              int last;
+              int tlast_latency;
+              int written_latency;
+              do last = tones[$urandom_range(tones.size() - 1)]; while (last == previous);
+              previous = last;
+              last_record_set(shape, offset, tones, last, latency[shape], met, tlast_latency, written_latency);
+              latency[shape] = tlast_latency;
+              if (tlast_latency < tlast_min[shape]) tlast_min[shape] = tlast_latency;
+              if (tlast_latency > tlast_max[shape]) tlast_max[shape] = tlast_latency;
+              if (written_latency < written_min[shape]) written_min[shape] = written_latency;
+              if (written_latency > written_max[shape]) written_max[shape] = written_latency;
+              line = $sformatf("MEASURE commit_last_record shape=%s tone=%0d aimed=%0d vector_minus_commit=%0d",
+                               shape_name[shape], last, offset, met);
+              $display("%s commit_minus_tlast=%0d commit_minus_last_written_beat=%0d", line, tlast_latency,
+                       written_latency);
+            end
+            if (met != offset) missed = {missed, $sformatf(" %s/%0d", shape_name[shape], offset)};
+          end
+        end
+      end
+      sb.check(missed == "", $sformatf("no vector met these edges around the commit:%s", missed));
+      drain();
+      check_counters();
+      sb.check(sb.err_seen[1] == 0 && sb.err_seen[2] == 0 && sb.err_seen[3] == 0,
+               $sformatf("error codes 1/2/3 seen %0d/%0d/%0d, every vector is on a written tone", sb.err_seen[1],
+                         sb.err_seen[2], sb.err_seen[3]));
+      for (int s = 0; s < 4; s++) begin
+        line = $sformatf("MEASURE commit_last_record shape=%s commit_minus_tlast=%0d..%0d", shape_name[s],
+                         tlast_min[s], tlast_max[s]);
+        $display("%s commit_minus_last_written_beat=%0d..%0d", line, written_min[s], written_max[s]);
+      end
     endtask
 
     // Channel beat fields the other tests keep consistent: a noise variance that differs on the
