@@ -1,10 +1,11 @@
 // Channel store: two banks of tone records in single-port SRAM, with the set commit protocol
 //
-// Each bank has its own RAM. Vectors read the bank they were tagged with and records are written
-// to the loading bank. A written bit per tone and bank (resettable flops, cleared when a set starts
-// loading) is looked up beside the RAM read and applied to the response, so an error vector gets an
-// all-zero record and never sees unwritten SRAM. A set commits in the cycle after its last record
-// write, or once the preprocessor is empty after the set ended.
+// Each bank has its own RAM. Vectors read the bank they were tagged with, and records are registered
+// with their tone and bank and written to the loading bank a cycle after the preprocessor gives them.
+// A written bit per tone and bank (resettable flops, cleared when a set starts loading) is looked up
+// beside the RAM read and applied to the response, so an error vector gets an all-zero record and never
+// sees unwritten SRAM. A set commits in the cycle after its last record write, or once the preprocessor
+// is empty after the set ended.
 `include "dh_assert.svh"
 
 module dh_chan_store
@@ -56,8 +57,10 @@ module dh_chan_store
   logic load_bank;
   logic flip;
 
+  // A record leaving the preprocessor reaches the RAM one edge later, so the flip waits a cycle for it
+  // and falls on the edge of that write
   assign load_bank = !active_bank_q;
-  assign flip      = pending_q && !busy_i;
+  assign flip      = pending_q && !busy_i && !rec_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -88,6 +91,30 @@ module dh_chan_store
   // A vector tagged with the load bank can still look up in the commit cycle, so a new set waits
   assign start_allowed_o = !pending_q && !commit_q;
 
+  // Write register
+  // The tone and record come through the preprocessor's logic, and the macros of a bank spread across
+  // the die, so the write port is registered here before it fans out to them
+  logic                       wr_valid_q;
+  logic                       wr_bank_q;
+  logic         [TONE_AW-1:0] wr_tone_q;
+  dh_chan_rec_t               wr_rec_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_valid_q <= 1'b0;
+    end else begin
+      wr_valid_q <= rec_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rec_valid_i) begin
+      wr_bank_q <= load_bank;
+      wr_tone_q <= rec_tone_i;
+      wr_rec_q  <= rec_i;
+    end
+  end
+
   // Written bits
   logic [N_TONES-1:0] written_q[N_BANKS];
 
@@ -100,8 +127,8 @@ module dh_chan_store
       if (set_start_i) begin
         written_q[load_bank] <= '0;
       end
-      if (rec_valid_i) begin
-        written_q[load_bank][rec_tone_i] <= 1'b1;
+      if (wr_valid_q) begin
+        written_q[wr_bank_q][wr_tone_q] <= 1'b1;
       end
     end
   end
@@ -150,7 +177,7 @@ module dh_chan_store
     logic read;
     logic loading;
 
-    assign write   = rec_valid_i && (load_bank == 1'(b));
+    assign write   = wr_valid_q && (wr_bank_q == 1'(b));
     assign read    = req_read && (req_bank_i == 1'(b));
     assign loading = loading_any && (load_bank == 1'(b));
 
@@ -161,8 +188,8 @@ module dh_chan_store
         .clk_i  (clk_i),
         .en_i   (write || (read && !loading)),
         .we_i   (write),
-        .addr_i (loading ? rec_tone_i : req_tone_i),
-        .wdata_i(rec_i),
+        .addr_i (loading ? wr_tone_q : req_tone_i),
+        .wdata_i(wr_rec_q),
         .rdata_o(rdata[b])
     );
 
@@ -170,15 +197,21 @@ module dh_chan_store
   end
 
   // Response pipeline
-  logic                      read_valid_q;
-  logic         [SLOT_W-1:0] read_slot_q;
-  dh_err_e                   read_err_q;
-  logic                      read_bank_q;
-  dh_err_e                   read_err;
-  logic                      rsp_valid_q;
-  logic         [SLOT_W-1:0] rsp_slot_q;
-  dh_err_e                   rsp_err_q;
-  dh_chan_rec_t              rsp_rec_q;
+  // The error code at the port must settle early in the cycle, so it has a flop of its own. A one-hot
+  // copy clears the record and forms the events, and it is decoded, because synthesis would join two
+  // equal registers into one.
+  localparam int unsigned N_CODES = 2 ** ERR_W;
+
+  logic                       read_valid_q;
+  logic         [ SLOT_W-1:0] read_slot_q;
+  dh_err_e                    read_err_q;
+  logic                       read_bank_q;
+  dh_err_e                    read_err;
+  logic                       rsp_valid_q;
+  logic         [ SLOT_W-1:0] rsp_slot_q;
+  dh_err_e                    rsp_err_q;
+  logic         [N_CODES-1:0] rsp_code_q;
+  dh_chan_rec_t               rsp_rec_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -199,6 +232,7 @@ module dh_chan_store
     if (read_valid_q) begin
       rsp_slot_q <= read_slot_q;
       rsp_err_q  <= read_err;
+      rsp_code_q <= N_CODES'(1) << read_err;
       rsp_rec_q  <= rdata[read_bank_q];
     end
   end
@@ -215,7 +249,7 @@ module dh_chan_store
   assign rsp_err_o                   = rsp_err_q;
   // The record is cleared after its register, so that the written bit does not reach every bit of it
   // in the cycle it is read
-  assign rsp_rec_o                   = (rsp_err_q == DH_ERR_NONE) ? rsp_rec_q : '0;
+  assign rsp_rec_o                   = rsp_code_q[DH_ERR_NONE] ? rsp_rec_q : '0;
 
   // Outputs
   assign active_bank_o               = active_bank_q;
@@ -225,22 +259,27 @@ module dh_chan_store
   assign bank_state_o.loading        = loading_q;
   assign bank_state_o.active_valid   = active_valid_q;
   assign bank_state_o.active_bank    = active_bank_q;
-  assign ev_no_set_o                 = rsp_valid_q && (rsp_err_q == DH_ERR_NO_SET);
-  assign ev_tone_o                   = rsp_valid_q && (rsp_err_q == DH_ERR_TONE);
-  assign ev_unwritten_o              = rsp_valid_q && (rsp_err_q == DH_ERR_UNWRITTEN);
-  assign vec_err_o                   = rsp_valid_q && (rsp_err_q != DH_ERR_NONE);
+  assign ev_no_set_o                 = rsp_valid_q && rsp_code_q[DH_ERR_NO_SET];
+  assign ev_tone_o                   = rsp_valid_q && rsp_code_q[DH_ERR_TONE];
+  assign ev_unwritten_o              = rsp_valid_q && rsp_code_q[DH_ERR_UNWRITTEN];
+  assign vec_err_o                   = rsp_valid_q && !rsp_code_q[DH_ERR_NONE];
 
   // Protocol checks
   `DH_ASSERT(CommitWhenEmpty, flip |-> !busy_i)
   `DH_ASSERT(CommitPulse, commit_q |=> !commit_q)
   `DH_ASSERT(WriteWhileLoading, rec_valid_i |-> loading_any)
-  `DH_ASSERT(WrittenAfterWrite, rec_valid_i |=> written_q[$past(load_bank)][$past(rec_tone_i)])
+  // The address select follows the bank state, so a write after the flip would meet the lookups of the
+  // new bank
+  `DH_ASSERT(WriteToLoadBank, wr_valid_q |-> (loading_any && (wr_bank_q == load_bank)))
+  `DH_ASSERT(WrittenAfterWrite, wr_valid_q |=> written_q[$past(wr_bank_q)][$past(wr_tone_q)])
+  `DH_ASSERT(NoWriteInCommit, commit_q |-> !wr_valid_q)
   `DH_ASSERT(EndAfterStart, set_end_i |-> (loading_q || set_start_i))
   `DH_ASSERT(StartWhenAllowed, set_start_i |-> $past(start_allowed_o))
   `DH_ASSERT(
       NoClearUnderLookup,
       (set_start_i && req_read && written_q[req_bank_i][req_tone_i]) |-> (req_bank_i != load_bank))
   `DH_ASSERT(LookupLatency, rsp_valid_o |-> $past(req_valid_i, LOOKUP_LATENCY))
+  `DH_ASSERT(CodeCopy, rsp_valid_o |-> (rsp_code_q == (N_CODES'(1) << rsp_err_o)))
   `DH_ASSERT(ErrorRecordZero, (rsp_valid_o && (rsp_err_o != DH_ERR_NONE)) |-> (rsp_rec_o == '0))
   `DH_ASSERT_KNOWN(ResponseKnown, rsp_valid_o ? {rsp_err_o, rsp_rec_o} : '0)
 

@@ -8,6 +8,8 @@ module tb_chan_store;
 
   localparam int unsigned COMMIT_LIMIT = LATENCY_TARGET;
   localparam int unsigned RESPONSE_DELAY = 3;
+  // The store registers a record before its RAM write, one cycle after the preprocessor gives it
+  localparam int unsigned WRITE_DELAY = 1;
   localparam int CHAN_EVENTS = 32'h78;
   localparam int VEC_EVENTS = 32'h07;
   localparam int COMMIT_EVENT = 32'h80;
@@ -324,7 +326,7 @@ module tb_chan_store;
           t = records_expected.pop_front();
           check((rec_tone == t.tone) && (rec == t.rec), $sformatf("record of tone %0d", rec_tone));
         end
-        last_write = cycle;
+        last_write = cycle + WRITE_DELAY;
       end
 
       // Commit
