@@ -150,7 +150,9 @@ Only the hardest units have their own testbench against the model: the preproces
        tones, reset; the R^H R accuracy figure
    * - ``chan_store``
      - C model and the interface specification
-     - set start and end, commit timing, bank flips with lookups in flight, every vector and beat error
+     - set start and end, commit timing (the cycle after the RAM write of the last record, which the store
+       makes a cycle after the preprocessor gives the record), bank flips with lookups in flight, every
+       vector and beat error
    * - ``child_gen``
      - C model
      - every modulation, points, boundaries, the all-removed fallback at (4.4, +/-1.9), far estimates, gain
