@@ -32,7 +32,20 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
+# The estimator's symbol slots are 32 SRAM macros (89,000 um^2) beside 3,000 um^2 of cells, with about
+# 1,000 pins, and their read data must leave flops and reach the pins by 15% of the period. Placed for
+# 40% utilization, the macros spread over a large die and stood between the pins and the read data
+# flops. So this unit gets a die that fits its macros, in columns above and below a band of cells
+# across the middle, and its pins on the band's two ends, with the flops that drive them. The die is
+# four pairs of macro columns wide (318 um) and four macros and an 80 um band high.
+ifeq ($(DH_UNIT),est_slots)
+export DIE_AREA = 0 0 327 432
+export CORE_AREA = 1 1 326 431
+export MACRO_PLACEMENT_TCL = $(DH_ROOT)/syn/macro_band.tcl
+export IO_CONSTRAINTS = $(DH_ROOT)/syn/est_slots_ports.tcl
+else
 export CORE_UTILIZATION ?= 40
+endif
 export PLACE_DENSITY ?= 0.60
 
 # Reset timed from the clock tree on, and each corner's slacks and the routed nets reported at the end
