@@ -2,7 +2,7 @@
 // A slot has one owner at a time, so each RAM takes at most one request a cycle and we only steer the
 // request of whichever port names it. Requests are registered before the RAMs and read data is muxed and
 // registered after them, so every read returns SLOT_RD_LAT cycles after its request. The lowest free slot
-// is precomputed from the next bitmap and offered from a register.
+// and the in-use flag are precomputed from the next bitmap and offered from registers.
 `include "dh_assert.svh"
 
 module dh_est_slots
@@ -69,6 +69,7 @@ module dh_est_slots
   logic                  free_valid_d;
   logic [SLOT_IDX_W-1:0] free_index_q;
   logic [SLOT_IDX_W-1:0] free_index_d;
+  logic                  in_use_q;
 
   always_comb begin
     alloc_mask = '0;
@@ -97,16 +98,18 @@ module dh_est_slots
       taken_q      <= '0;
       free_valid_q <= 1'b1;
       free_index_q <= '0;
+      in_use_q     <= 1'b0;
     end else begin
       taken_q      <= taken_d;
       free_valid_q <= free_valid_d;
       free_index_q <= free_index_d;
+      in_use_q     <= |taken_d;
     end
   end
 
   assign free_valid_o = free_valid_q;
   assign free_index_o = free_index_q;
-  assign in_use_o     = |taken_q;
+  assign in_use_o     = in_use_q;
 
   // Port hits per slot
   logic [N_SLOTS-1:0][N_PORTS-1:0] hit;
@@ -243,6 +246,7 @@ module dh_est_slots
       ReleaseByOneUnit,
       ((release_ingress_i & release_channel_i) | (release_ingress_i & release_rotate_i) | (release_channel_i & release_rotate_i)) == '0)
   `DH_ASSERT(FreeValidExact, free_valid_q == !(&taken_q))
+  `DH_ASSERT(InUseExact, in_use_q == (taken_q != '0))
   `DH_ASSERT(
       FreeIndexLowest,
       free_valid_q |-> !taken_q[free_index_q] && ((taken_q & ((N_SLOTS'(1) << free_index_q) - N_SLOTS'(1))) == ((N_SLOTS'(1) << free_index_q) - N_SLOTS'(1))))

@@ -84,12 +84,12 @@ switch -glob -- $design {
   }
   dh_est_ingress {
     set chip_ports {s_fft_tvalid_i s_fft_tready_o s_fft_tdata_i s_fft_tuser_i s_fft_tlast_i}
-    set logic_ports {tmap_wr_i tmap_busy_o slot_alloc_o slot_release_o slots_in_use_i ctx_take_o ctx_oldest_o
+    set logic_ports {tmap_wr_i tmap_busy_o slot_alloc_o slot_release_o ctx_take_o ctx_oldest_o
       train_valid_o train_ready_i train_desc_o data_valid_o data_ready_i data_desc_o}
   }
   dh_est_slots {
     # Read data is registered after the macros and their read mux, so it leaves from flops
-    set logic_ports {alloc_i release_ingress_i ch_rd_en_i ph_rd_en_i ph_rd_addr_i dp_rd_en_i in_use_o}
+    set logic_ports {alloc_i release_ingress_i ch_rd_en_i ph_rd_en_i ph_rd_addr_i dp_rd_en_i}
   }
   dh_est_channel {
     set chip_ports {m_chan_tvalid_o m_chan_tready_i m_chan_tdata_o m_chan_tuser_o m_chan_tlast_o}
