@@ -780,8 +780,59 @@ module dh_est_ingress
     end
   end
 
-  assign data_valid_o = (data_fill_q != '0);
-  assign data_desc_o  = data_mem_q[data_rptr_q];
+  // Registered head: the entry at the read pointer after this edge's writes, taken from the memory or
+  // from a write to that entry, so the valid and the descriptor leave from flops. The ready arrives late
+  // from the pilot pass, so it only picks between the two candidates.
+  logic                                head_valid_q;
+  dh_est_data_desc_t                   head_desc_q;
+  logic                                head_valid_d;
+  dh_est_data_desc_t                   head_stay;
+  dh_est_data_desc_t                   head_pop;
+  dh_est_data_desc_t                   push_first_desc;
+  logic              [ DATA_PTR_W-1:0] data_rptr_next;
+  logic              [DATA_FILL_W-1:0] fill_pushed;
+
+  assign data_rptr_next  = data_ptr_next(data_rptr_q);
+  assign push_first_desc = push_valid_q[0] ? push_desc_q[0] : push_desc_q[1];
+  assign fill_pushed     = data_fill_q + DATA_FILL_W'(push_count);
+
+  always_comb begin
+    head_stay = head_desc_q;
+    head_pop  = data_mem_q[data_rptr_next];
+    if (push_count == 2'd2) begin
+      if (data_wptr_next == data_rptr_q) begin
+        head_stay = push_desc_q[1];
+      end
+      if (data_wptr_next == data_rptr_next) begin
+        head_pop = push_desc_q[1];
+      end
+    end
+    if (push_count != 2'd0) begin
+      if (data_wptr_q == data_rptr_q) begin
+        head_stay = push_first_desc;
+      end
+      if (data_wptr_q == data_rptr_next) begin
+        head_pop = push_first_desc;
+      end
+    end
+  end
+
+  assign head_valid_d = data_pop ? (fill_pushed > DATA_FILL_W'(1)) : (fill_pushed != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+    end else begin
+      head_valid_q <= head_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_desc_q <= data_pop ? head_pop : head_stay;
+  end
+
+  assign data_valid_o = head_valid_q;
+  assign data_desc_o  = head_desc_q;
 
   // Events, one fault a beat: a beat out of order reports TONE_ORDER even if its TLAST is wrong too
   dh_est_ingress_ev_t ev_q;
@@ -828,6 +879,8 @@ module dh_est_ingress
              (32'(data_fill_q) + 32'(push_count)) <= (DATA_DEPTH + ((data_pop) ? 1 : 0)))
   `DH_ASSERT(DataEntryContextBusy, push_valid_q[0] |-> ctx_busy_q[push_desc_q[0].ctx])
   `DH_ASSERT(DataEndAfterSymbol, push_valid_q[1] |-> push_desc_q[1].last)
+  `DH_ASSERT(DataHeadValid, data_valid_o == (data_fill_q != '0))
+  `DH_ASSERT(DataHeadEntry, data_valid_o |-> (data_desc_o == data_mem_q[data_rptr_q]))
 `ifndef SYNTHESIS
   // Contexts whose end has been queued: nothing of theirs follows until they are taken again
   logic [N_CTX-1:0] ended_q;

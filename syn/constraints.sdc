@@ -85,7 +85,7 @@ switch -glob -- $design {
   dh_est_ingress {
     set chip_ports {s_fft_tvalid_i s_fft_tready_o s_fft_tdata_i s_fft_tuser_i s_fft_tlast_i}
     set logic_ports {tmap_wr_i tmap_busy_o slot_alloc_o slot_release_o ctx_take_o ctx_oldest_o
-      train_valid_o train_ready_i train_desc_o data_valid_o data_ready_i data_desc_o}
+      train_valid_o train_ready_i train_desc_o data_ready_i}
   }
   dh_est_slots {
     # Read data is registered after the macros and their read mux, so it leaves from flops
@@ -96,7 +96,7 @@ switch -glob -- $design {
     set logic_ports {train_valid_i train_ready_o train_desc_i ctx_oldest_i tmap_wr_i rd_en_o set_sent_o}
   }
   dh_est_phase {
-    set logic_ports {data_valid_i data_ready_o data_desc_i ctx_take_i rd_en_o rd_addr_o rot_ready_i}
+    set logic_ports {data_ready_o ctx_take_i rd_en_o rd_addr_o rot_ready_i}
   }
   dh_est_rotate {
     set chip_ports {m_y_tvalid_o m_y_tready_i m_y_tdata_o m_y_tuser_o m_y_tlast_o commit_i}
