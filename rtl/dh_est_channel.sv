@@ -27,6 +27,7 @@ module dh_est_channel
 
     // Tone map copy
     input  dh_est_tmap_wr_t tmap_wr_i,
+    input  logic            tmap_busy_i,
     output dh_est_train_e   tmap_train_o,
 
     // Slot reads and release
@@ -93,6 +94,15 @@ module dh_est_channel
   assign train_ready_o = (state_q == PASS_IDLE);
   assign pass_start = train_valid_i && train_ready_o;
 
+  // The registers offer every legal TMAP_DATA write, and the copy takes it unless the ingress holds a
+  // packet
+  dh_est_tmap_wr_t tmap_taken;
+
+  always_comb begin
+    tmap_taken    = tmap_wr_i;
+    tmap_taken.we = tmap_wr_i.we && !tmap_busy_i;
+  end
+
   // Scan of the training slots
   logic  [TONE_AW:0] tmap_n_data;
   logic              look_valid;
@@ -106,7 +116,7 @@ module dh_est_channel
       .active_i      (state_q == PASS_SCAN),
       .slots_i       (slots_q),
       .taps_i        (taps_q),
-      .tmap_wr_i     (tmap_wr_i),
+      .tmap_wr_i     (tmap_taken),
       .tmap_train_o  (tmap_train_o),
       .n_data_o      (tmap_n_data),
       .rd_en_o       (rd_en_o),

@@ -207,6 +207,12 @@ module dh_est_ingress
   assign tmap_entry.noise = tmap_wr_i.entry.noise;
   assign tmap_entry.kind  = tmap_wr_i.entry.kind;
 
+  // The registers offer every legal TMAP_DATA write, and the copies take it unless a packet is held. The
+  // hold is formed here, late in the cycle from the FFT handshake, so it gates the write here.
+  logic tmap_we;
+
+  assign tmap_we = tmap_wr_i.we && !held_d;
+
   // Entry of the next expected tone. Both candidates are read from flops, so the beat handshake only
   // steers the last mux, and a write at this edge is forwarded.
   logic       [TONE_AW-1:0] next_tone;
@@ -220,13 +226,13 @@ module dh_est_ingress
     entry_next = tmap_q[next_tone];
     entry_zero = tmap_q[0];
     prefetch_d = prefetch_q;
-    if (tmap_wr_i.we && (tmap_wr_i.index == next_tone)) begin
+    if (tmap_we && (tmap_wr_i.index == next_tone)) begin
       entry_next = tmap_entry;
     end
-    if (tmap_wr_i.we && (tmap_wr_i.index == '0)) begin
+    if (tmap_we && (tmap_wr_i.index == '0)) begin
       entry_zero = tmap_entry;
     end
-    if (tmap_wr_i.we && (tmap_wr_i.index == expected_q)) begin
+    if (tmap_we && (tmap_wr_i.index == expected_q)) begin
       prefetch_d = tmap_entry;
     end
     if (accept) begin
@@ -240,7 +246,7 @@ module dh_est_ingress
       prefetch_q <= '0;
       readback_q <= '0;
     end else begin
-      if (tmap_wr_i.we) begin
+      if (tmap_we) begin
         tmap_q[tmap_wr_i.index] <= tmap_entry;
       end
       prefetch_q <= prefetch_d;
@@ -870,6 +876,7 @@ module dh_est_ingress
   `DH_ASSERT(PacketHoldsContext, (pkt_q inside {PKT_TRAIN, PKT_OPEN}) |-> ctx_busy_q[pkt_ctx_q])
   `DH_ASSERT(TrainingIncomplete, (pkt_q == PKT_TRAIN) |-> (ltf_q < LTF_CNT_W'(N_LTF)))
   `DH_ASSERT(HeldWhileBusy, ((ctx_busy_q != '0) || slots_in_use_i) |-> held_q)
+  `DH_ASSERT(MapWrittenOnlyIdle, tmap_we |-> (ctx_busy_q == '0) && !slots_in_use_i)
 
   // Queues
   `DH_ASSERT(TrainQueueRoom,

@@ -1,8 +1,8 @@
 // APB4 registers of the estimator: configuration, tone map window, sticky status, counters and interrupt.
 // Every access completes without wait states, and a write takes effect at the edge that ends its access
 // phase, so a packet opened at that edge snapshots the old configuration. The tone map itself lives in the
-// units' copies; we broadcast each taken TMAP_DATA write and keep the data and pilot counts here, using the
-// old entry that the copies show at TMAP_INDEX.
+// units' copies; we broadcast each legal TMAP_DATA write, which the copies take unless a packet is held, and
+// keep the data and pilot counts here, using the old entry that the copies show at TMAP_INDEX.
 `include "dh_assert.svh"
 
 module dh_est_regs
@@ -144,14 +144,17 @@ module dh_est_regs
       (PILOT_CNT_W + 1)'(new_pilot);
   assign data_count_next = data_count_q - DATA_COUNT_W'(old_data) + DATA_COUNT_W'(new_data);
 
-  // A TMAP_DATA write is taken when its value is legal and no packet is held. The hold comes late in the
-  // cycle from the FFT handshake, so it enters at the last gate.
+  // A TMAP_DATA write is offered to the copies when its value is legal, and taken when no packet is held.
+  // The hold comes late in the cycle from the FFT handshake, so the copies gate the offer with it
+  // themselves, and here it only reaches the response and the window's flops.
   logic tmap_legal;
+  logic tmap_offer;
   logic tmap_write;
 
   assign tmap_legal = (kind_write != 2'd3) && (train_write != 2'd3) &&
       (pilot_count_next <= (PILOT_CNT_W + 1)'(MAX_PILOTS));
-  assign tmap_write = write_access && (paddr_i == REG_TMAP_DATA) && tmap_legal && !tmap_busy_i;
+  assign tmap_offer = write_access && (paddr_i == REG_TMAP_DATA) && tmap_legal;
+  assign tmap_write = tmap_offer && !tmap_busy_i;
 
   // Address map
   always_comb begin
@@ -290,7 +293,7 @@ module dh_est_regs
 
   always_comb begin
     tmap_wr_o             = '0;
-    tmap_wr_o.we          = tmap_write;
+    tmap_wr_o.we          = tmap_offer;
     tmap_wr_o.index       = tmap_index_q;
     tmap_wr_o.entry.noise = noise_write;
     tmap_wr_o.entry.train = dh_est_train_e'(train_write);
@@ -419,12 +422,13 @@ module dh_est_regs
       (taps_q != '0) && (polarity_offset_q != POLARITY_OFFSET_ILLEGAL) && (32'(phase_shift_q) <= GAIN_SHIFT_MAX) && (32'(slope_shift_q) <= GAIN_SHIFT_MAX) && (commit_timeout_q != '0))
   `DH_ASSERT(ToneCountsInRange,
              (32'(pilot_count_q) <= MAX_PILOTS) && (32'(data_count_q) <= N_TONES))
-  `DH_ASSERT(TmapWriteNotHeld, tmap_wr_o.we |-> !tmap_busy_i)
+  `DH_ASSERT(TmapWriteNotHeld, tmap_write |-> !tmap_busy_i)
+  `DH_ASSERT(TmapRefusedWithError, (tmap_wr_o.we && tmap_busy_i) |-> pslverr_o)
   `DH_ASSERT(EventSetsStatus, (|events) |=> ((status_q & $past(events)) == $past(events)))
   `DH_ASSERT(ErrorChangesNothing, pslverr_o |=> $stable({cfg_o, commit_timeout_o, tmap_index_q,
                                                          data_count_q, pilot_count_q, irq_enable_q}
                                                            ))
-  `DH_ASSERT(ErrorWritesNoToneMap, pslverr_o |-> !tmap_wr_o.we)
+  `DH_ASSERT(ErrorWritesNoToneMap, pslverr_o |-> !tmap_write)
   `DH_COVER(ClearMeetsEvent,
             write_ok && (paddr_i == REG_STATUS) && |(pwdata_i[STATUS_W-1:0] & events))
   `DH_COVER(TmapRefusedWhileHeld, write_access && (paddr_i == REG_TMAP_DATA) && tmap_busy_i)

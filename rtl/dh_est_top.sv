@@ -240,6 +240,7 @@ module dh_est_top
       .ctx_busy_i     (ctx_busy),
       .ctx_oldest_i   (ctx_oldest),
       .tmap_wr_i      (tmap_wr),
+      .tmap_busy_i    (tmap_busy),
       .tmap_train_o   (tmap_train),
       .rd_en_o        (ch_rd_en),
       .rd_index_o     (ch_rd_index),

@@ -93,7 +93,8 @@ switch -glob -- $design {
   }
   dh_est_channel {
     set chip_ports {m_chan_tvalid_o m_chan_tready_i m_chan_tdata_o m_chan_tuser_o m_chan_tlast_o}
-    set logic_ports {train_valid_i train_ready_o train_desc_i ctx_oldest_i tmap_wr_i rd_en_o set_sent_o}
+    set logic_ports {train_valid_i train_ready_o train_desc_i ctx_oldest_i tmap_wr_i tmap_busy_i rd_en_o
+      set_sent_o}
   }
   dh_est_phase {
     set logic_ports {data_ready_o ctx_take_i rd_en_o rd_addr_o rot_ready_i}

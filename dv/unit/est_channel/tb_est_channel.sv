@@ -111,6 +111,7 @@ module tb_est_channel;
       .ctx_busy_i     (ctx_busy),
       .ctx_oldest_i   (ctx_oldest),
       .tmap_wr_i      (tmap_wr),
+      .tmap_busy_i    (1'b0),
       .tmap_train_o   (tmap_train),
       .rd_en_o        (rd_en),
       .rd_index_o     (rd_index),
