@@ -71,7 +71,8 @@ Queues
   ``train_*``, ``data_*`` and ``rot_*`` are valid/ready pairs with stable payloads, held in the producing unit.
   The training queue holds at most ``N_CTX`` groups and the data queue ``N_SLOTS`` + ``N_CTX`` entries, so
   neither fills before the slots do. A data queue entry with ``last`` set marks the end of its packet and carries
-  only ``ctx``.
+  only ``ctx``. The data queue's head is a register, so ``data_valid_o`` and ``data_desc_o`` come from flops and
+  the pilot pass has the cycle for its ready.
 
 Contexts
   ``ctx_take_o`` pulses with ``ctx_take_id_o`` at the edge that accepts a first-symbol beat that opens a packet.
@@ -95,10 +96,14 @@ Channel pass results
   the context of its pass, which stays held from the queueing of the training group to the end of the pass.
 
 Tone map
-  ``tmap_wr`` broadcasts a taken TMAP_DATA write (``we``, index and entry) to the copies. Its index is always the
-  TMAP_INDEX register, and each copy shows its entry at that index (``tmap_kind_o``, ``tmap_noise_o``,
-  ``tmap_train_o``) for read-back and the pilot count, one cycle after the index or the entry changes. The APB
-  setup phase covers that cycle. ``close_o`` pulses one cycle after the edge of the CMD.CLOSE write.
+  ``tmap_wr`` offers every legal TMAP_DATA write (``we``, index and entry) to the copies, and each copy takes it
+  unless ``tmap_busy`` is high, in which case the registers refuse it. The ingress forms ``tmap_busy`` (the hold
+  of the interface specification) and gates its own copy with it, and the channel pass gates its copy with it
+  too. The hold starts with a context take at the same edge, so it comes late in the cycle from the FFT
+  handshake, and each unit applies it at its last gate. The index is always the TMAP_INDEX register, and each
+  copy shows its entry at that index (``tmap_kind_o``, ``tmap_noise_o``, ``tmap_train_o``) for read-back and the
+  pilot count, one cycle after the index or the entry changes. The APB setup phase covers that cycle.
+  ``close_o`` pulses one cycle after the edge of the CMD.CLOSE write.
 
 Events
   One pulse per event and cycle from each unit, gathered by the registers into STATUS and the counters.
