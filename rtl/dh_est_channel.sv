@@ -487,6 +487,7 @@ module dh_est_channel
   // context taken since
   `DH_ASSERT(QueuedGroupHeld, train_valid_i |-> ctx_busy_i[train_desc_i.ctx])
   `DH_ASSERT(PassHoldsContext, (state_q != PASS_IDLE) |-> ctx_busy_i[ctx_q])
+  `DH_ASSERT(MapWrittenOnlyIdle, tmap_taken.we |-> (ctx_busy_i == '0))
   `DH_ASSERT(BeatsOnlyInPass, out_valid |-> (state_q != PASS_IDLE))
   `DH_ASSERT(OutCreditInRange, (32'(out_credit_q) + 32'(out_count)) <= OUT_DEPTH)
   `DH_ASSERT(OneSaturationEvent,

@@ -422,7 +422,6 @@ module dh_est_regs
       (taps_q != '0) && (polarity_offset_q != POLARITY_OFFSET_ILLEGAL) && (32'(phase_shift_q) <= GAIN_SHIFT_MAX) && (32'(slope_shift_q) <= GAIN_SHIFT_MAX) && (commit_timeout_q != '0))
   `DH_ASSERT(ToneCountsInRange,
              (32'(pilot_count_q) <= MAX_PILOTS) && (32'(data_count_q) <= N_TONES))
-  `DH_ASSERT(TmapWriteNotHeld, tmap_write |-> !tmap_busy_i)
   `DH_ASSERT(TmapRefusedWithError, (tmap_wr_o.we && tmap_busy_i) |-> pslverr_o)
   `DH_ASSERT(EventSetsStatus, (|events) |=> ((status_q & $past(events)) == $past(events)))
   `DH_ASSERT(ErrorChangesNothing, pslverr_o |=> $stable({cfg_o, commit_timeout_o, tmap_index_q,
