@@ -207,6 +207,12 @@ module dh_est_ingress
   assign tmap_entry.noise = tmap_wr_i.entry.noise;
   assign tmap_entry.kind  = tmap_wr_i.entry.kind;
 
+  // The registers offer every legal TMAP_DATA write, and the copies take it unless a packet is held. The
+  // hold is formed here, late in the cycle from the FFT handshake, so it gates the write here.
+  logic tmap_we;
+
+  assign tmap_we = tmap_wr_i.we && !held_d;
+
   // Entry of the next expected tone. Both candidates are read from flops, so the beat handshake only
   // steers the last mux, and a write at this edge is forwarded.
   logic       [TONE_AW-1:0] next_tone;
@@ -220,13 +226,13 @@ module dh_est_ingress
     entry_next = tmap_q[next_tone];
     entry_zero = tmap_q[0];
     prefetch_d = prefetch_q;
-    if (tmap_wr_i.we && (tmap_wr_i.index == next_tone)) begin
+    if (tmap_we && (tmap_wr_i.index == next_tone)) begin
       entry_next = tmap_entry;
     end
-    if (tmap_wr_i.we && (tmap_wr_i.index == '0)) begin
+    if (tmap_we && (tmap_wr_i.index == '0)) begin
       entry_zero = tmap_entry;
     end
-    if (tmap_wr_i.we && (tmap_wr_i.index == expected_q)) begin
+    if (tmap_we && (tmap_wr_i.index == expected_q)) begin
       prefetch_d = tmap_entry;
     end
     if (accept) begin
@@ -240,7 +246,7 @@ module dh_est_ingress
       prefetch_q <= '0;
       readback_q <= '0;
     end else begin
-      if (tmap_wr_i.we) begin
+      if (tmap_we) begin
         tmap_q[tmap_wr_i.index] <= tmap_entry;
       end
       prefetch_q <= prefetch_d;
@@ -780,8 +786,59 @@ module dh_est_ingress
     end
   end
 
-  assign data_valid_o = (data_fill_q != '0);
-  assign data_desc_o  = data_mem_q[data_rptr_q];
+  // Registered head: the entry at the read pointer after this edge's writes, taken from the memory or
+  // from a write to that entry, so the valid and the descriptor leave from flops. The ready arrives late
+  // from the pilot pass, so it only picks between the two candidates.
+  logic                                head_valid_q;
+  dh_est_data_desc_t                   head_desc_q;
+  logic                                head_valid_d;
+  dh_est_data_desc_t                   head_stay;
+  dh_est_data_desc_t                   head_pop;
+  dh_est_data_desc_t                   push_first_desc;
+  logic              [ DATA_PTR_W-1:0] data_rptr_next;
+  logic              [DATA_FILL_W-1:0] fill_pushed;
+
+  assign data_rptr_next  = data_ptr_next(data_rptr_q);
+  assign push_first_desc = push_valid_q[0] ? push_desc_q[0] : push_desc_q[1];
+  assign fill_pushed     = data_fill_q + DATA_FILL_W'(push_count);
+
+  always_comb begin
+    head_stay = head_desc_q;
+    head_pop  = data_mem_q[data_rptr_next];
+    if (push_count == 2'd2) begin
+      if (data_wptr_next == data_rptr_q) begin
+        head_stay = push_desc_q[1];
+      end
+      if (data_wptr_next == data_rptr_next) begin
+        head_pop = push_desc_q[1];
+      end
+    end
+    if (push_count != 2'd0) begin
+      if (data_wptr_q == data_rptr_q) begin
+        head_stay = push_first_desc;
+      end
+      if (data_wptr_q == data_rptr_next) begin
+        head_pop = push_first_desc;
+      end
+    end
+  end
+
+  assign head_valid_d = data_pop ? (fill_pushed > DATA_FILL_W'(1)) : (fill_pushed != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+    end else begin
+      head_valid_q <= head_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_desc_q <= data_pop ? head_pop : head_stay;
+  end
+
+  assign data_valid_o = head_valid_q;
+  assign data_desc_o  = head_desc_q;
 
   // Events, one fault a beat: a beat out of order reports TONE_ORDER even if its TLAST is wrong too
   dh_est_ingress_ev_t ev_q;
@@ -819,6 +876,7 @@ module dh_est_ingress
   `DH_ASSERT(PacketHoldsContext, (pkt_q inside {PKT_TRAIN, PKT_OPEN}) |-> ctx_busy_q[pkt_ctx_q])
   `DH_ASSERT(TrainingIncomplete, (pkt_q == PKT_TRAIN) |-> (ltf_q < LTF_CNT_W'(N_LTF)))
   `DH_ASSERT(HeldWhileBusy, ((ctx_busy_q != '0) || slots_in_use_i) |-> held_q)
+  `DH_ASSERT(MapWrittenOnlyIdle, tmap_we |-> (ctx_busy_q == '0) && !slots_in_use_i)
 
   // Queues
   `DH_ASSERT(TrainQueueRoom,
@@ -828,6 +886,8 @@ module dh_est_ingress
              (32'(data_fill_q) + 32'(push_count)) <= (DATA_DEPTH + ((data_pop) ? 1 : 0)))
   `DH_ASSERT(DataEntryContextBusy, push_valid_q[0] |-> ctx_busy_q[push_desc_q[0].ctx])
   `DH_ASSERT(DataEndAfterSymbol, push_valid_q[1] |-> push_desc_q[1].last)
+  `DH_ASSERT(DataHeadValid, data_valid_o == (data_fill_q != '0))
+  `DH_ASSERT(DataHeadEntry, data_valid_o |-> (data_desc_o == data_mem_q[data_rptr_q]))
 `ifndef SYNTHESIS
   // Contexts whose end has been queued: nothing of theirs follows until they are taken again
   logic [N_CTX-1:0] ended_q;
