@@ -524,7 +524,8 @@ times include its compile.
    * - ``e2e_smoke``
      - pass, 39 s
      - pass, 90 s
-     - commit 130 cycles after TLAST at most
+     - commit 130 cycles after TLAST at most (131 once the detector's channel store registered its write
+       port, in Verilator)
    * - ``e2e_new_set``
      - pass, 68 s
      - pass, 73 s

@@ -59,12 +59,11 @@ make lint      # Verilator -Wall and slang on the 2x2, 4x4 and 8x8 builds of the
 make test      # all simulations, one line per test and a closing count
 make coverage  # line and branch coverage of rtl/ and the test plan's cover points
 make elab      # synthesis lint of both blocks (no latches, loops, undriven or multiply driven nets)
-make synth     # synthesis of the default build at the slow corner, reports in build/synth/
-make synth TOP=dh_est_top SYNTH_FILELIST=rtl/est_build_4x4.f   # the same for the estimator
+make synth     # synthesis of both blocks' default builds at the slow corner, reports in build/synth/ and build/synth_est/
 make formal    # SymbiYosys proofs (output order, the whole sorter) and their assertions in the simulator
 make mutants   # the detector's mutant table against its tests
 make mutants-est   # the estimator's mutant table against its tests
-make pnr       # layout of every unit under the OpenROAD flow, judged by syn/check_layout.py
+make pnr       # layout of every unit of both blocks under the OpenROAD flow, judged by syn/check_layout.py
 make equiv     # equivalence of the routed units and of the synthesized top with the RTL
 make gatesim   # the synthesized top from an unknown state through reset, then one top-level test
 make accuracy-ser accuracy-ml   # accuracy measurements on the RTL
@@ -89,7 +88,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | Vectors accepted, output never stalled (4x4, 2x2) | 1 per 8 cycles | 1 per 8.000 cycles with QPSK and with 256-QAM on every stream, sets loading meanwhile | `make test` (`throughput_qpsk`, `throughput_256qam`) |
 | Vectors accepted, output never stalled (8x8) | 1 per 16 cycles | 1 per 16.000 cycles | `make test` (`throughput_qpsk_8x8`, simulator only) |
 | Latency, vector in to LLRs out (4x4 / 2x2 / 8x8) | 160 / 160 / 320 cycles | 141 / 79 / 265 cycles (fixed) | `make test` (`throughput_qpsk`) |
-| Set commit after TLAST (4x4 / 2x2 / 8x8) | 160 / 160 / 320 cycles | 130 / 68 / 265 cycles | `make test` |
+| Set commit after TLAST (4x4 / 2x2 / 8x8) | 160 / 160 / 320 cycles | 131 / 69 / 266 cycles | `make test` |
 | R^H R against H^H H + sigma^2 I, of its largest element | 2^-10 (9.8e-4) | at most 4.6e-4 (2^-11.1) in 4x4 and 4.5e-4 in 8x8 over channels whose largest component runs from 3 LSBs to full scale, with zero columns, equal and rank-one columns, zero noise and the zero channel; 2^-12.3 and 2^-12.5 on 400 nearly equal column pairs with zero noise, bit for bit against the model | `make test` (`chan_preproc`: `preproc_scale`, `preproc_pairs` and the corner tests) |
 | R^H R on nearly equal column pairs (0 to 3 LSBs apart, zero noise), bit-exact model | 2^-10 | 0 of 66,667 tones above, worst 2.75e-4 (4x4) and 2.44e-4 (8x8); 0 of 2,000 in CI | `make preproc-probe`, `make test` (`cmodel/preproc_probe`) |
 | SER of the bit-exact model against the floating-point model at its SER 1e-2 point (QPSK, 16-, 64-, 256-QAM) | within 10% | +0.32%, -0.58%, -1.30%, +2.39% at 11.83, 20.55, 28.58 and 35.85 dB, every paired 95% interval within -3.72% and +7.07%; 19 sets of 2,048 vectors per modulation, seed 20261220. The RTL harness gave the C model's errors exactly for QPSK, 16- and 64-QAM (38,912 beats each, no mismatch); its 256-QAM run was not finished | `make accuracy-ser-cmodel`, `make accuracy-ser` |
