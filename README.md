@@ -93,7 +93,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | R^H R on nearly equal column pairs (0 to 3 LSBs apart, zero noise), bit-exact model | 2^-10 | 0 of 66,667 tones above, worst 2.75e-4 (4x4) and 2.44e-4 (8x8); 0 of 2,000 in CI | `make preproc-probe`, `make test` (`cmodel/preproc_probe`) |
 | SER of the bit-exact model against the floating-point model at its SER 1e-2 point (QPSK, 16-, 64-, 256-QAM) | within 10% | +0.32%, -0.58%, -1.30%, +2.39% at 11.83, 20.55, 28.58 and 35.85 dB, every paired 95% interval within -3.72% and +7.07%; 19 sets of 2,048 vectors per modulation, seed 20261220. The RTL harness gave the C model's errors exactly for QPSK, 16- and 64-QAM (38,912 beats each, no mismatch); its 256-QAM run was not finished | `make accuracy-ser-cmodel`, `make accuracy-ser` |
 | 16-QAM SNR gap to exhaustive ML at SER 1e-2 | at most 0.5 dB | 0.130 dB (95% interval 0.104 to 0.159 dB) on the bit-exact C model over 114 sets of 2,048 vectors, seed 20261222, with the corner-dropping shrink (0.55 dB with the earlier level-dropping rule); the floating-point model has 0.127 dB. The RTL harness (`make accuracy-ml`) was not rerun | `make accuracy-ml-cmodel`, `make accuracy-ablation` |
-| Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed by 33 ps by the layout estimate, worst slack -215 ps by ideal clocks and fan-out wires (total -112 ns), in the preprocessor's scaler and square root, rotation's zt and the soft output's bias sums; the sorter's 124-pin net is gone; 1,039,436 cells, 154,027 flops, 233,221 um^2 with 46 SRAM macros (release 1.0: -49 and -576 ps, 867,959 cells, 54 macros) | `make synth` |
+| Clock, ASAP7 slow corner, whole detector | 600 MHz (1,667 ps) | missed by 27 ps by the layout estimate, worst slack -249 ps by ideal clocks and fan-out wires, in rotation's ztg sum, the channel ingress's checks from `s_chan_tuser_i`, the preprocessor's scaler and gain divider and the soft output's sums; every unit meets the clock in its own layout (below); 1,041,851 cells, 155,066 flops, 233,407 um^2 with 46 SRAM macros (release 1.0: -49 and -576 ps, 867,959 cells, 54 macros) | `make synth` |
 | Output order, nothing lost or duplicated | proved | unbounded (k-induction) at an output buffer of 4 entries | `make formal` |
 | Sorter keeps exactly the K smallest keys in key order | proved | whole sorter at K_MAX = 4 with 3-bit metrics: root and folded merge tree with its output unbounded (k-induction), the subgroup lists by BMC to depth 7 | `make formal` |
 | Mutants killed or proved equivalent (detector) | 30 rows, at most 2 waived | 42 rows (the 30 drawn and the 12 that had left and came back): 40 killed, M03 and M31 proved equivalent, none waived, every row in the simulator after a passing control run of its test | `make mutants` (in `make ci`) |
@@ -132,17 +132,17 @@ on the present RTL:
 
 | Unit | Cells | Flops | Macros | Area (um^2) |
 |---|---|---|---|---|
-| Tree layer 3 (root) | 48,126 | 9,564 | 0 | 7,131 |
-| Tree layer 2 | 227,976 | 28,053 | 0 | 30,442 |
-| Tree layer 1 | 238,807 | 30,789 | 0 | 32,113 |
-| Tree layer 0 | 230,003 | 27,683 | 7 | 31,411 |
-| Channel preprocessor | 142,756 | 30,514 | 0 | 21,276 |
-| Soft output | 71,465 | 13,345 | 0 | 10,633 |
-| Rotation and pre-estimate | 49,357 | 8,172 | 0 | 7,093 |
-| Channel store | 17,570 | 3,167 | 32 | 90,921 |
-| Output buffer | 5,568 | 1,690 | 7 | 1,422 |
-| Channel ingress, vector ingress, registers, reset, top-level glue | 7,808 | 1,050 | 0 | 779 |
-| Whole design | 1,039,436 | 154,027 | 46 | 233,221 |
+| Tree layer 3 (root) | 48,163 | 9,564 | 0 | 7,167 |
+| Tree layer 2 | 227,988 | 28,053 | 0 | 30,445 |
+| Tree layer 1 | 239,171 | 30,789 | 0 | 32,129 |
+| Tree layer 0 | 229,551 | 27,683 | 7 | 31,406 |
+| Channel preprocessor | 142,596 | 30,514 | 0 | 21,197 |
+| Soft output | 72,343 | 13,345 | 0 | 10,606 |
+| Rotation and pre-estimate | 48,545 | 8,172 | 0 | 7,026 |
+| Channel store | 20,124 | 4,206 | 32 | 91,236 |
+| Output buffer | 5,582 | 1,690 | 7 | 1,421 |
+| Channel ingress, vector ingress, registers, reset, top-level glue | 7,788 | 1,050 | 0 | 773 |
+| Whole design | 1,041,851 | 155,066 | 46 | 233,407 |
 
 ## Layout
 
@@ -280,7 +280,7 @@ Every figure names the make target that measured it. Targets are the plan's figu
 | Channel MSE of the bit-exact model against the float model, 10 / 20 / 30 dB | within 0.2 dB | -17.652 / -27.618 / -37.302 dB against -17.652 / -27.618 / -37.303 dB, at most 0.0003 dB apart; 24 packets | `make accuracy-est-mse` |
 | 16-QAM SNR for SER 1e-2 through the estimator and the detector, against the detector with the true channel and no phase error, 10 degrees a symbol, 40 ppm, 1 degree rms phase noise | at most 1.5 dB | 0.77 dB (paired 95% interval 0.73 to 0.81 dB), 21.75 against 20.97 dB, 12 packets of 300 data symbols on 980 tones, impairments on the data symbols; with the impairments through the training symbols too, the estimator never reaches 1e-2 (known issues) | `make accuracy-est-ser` |
 | The same with slope tracking off | misses | SER 0.85 at 23 and 30 dB | `make accuracy-est-ser` |
-| Clock, ASAP7 slow corner, whole estimator (4x4, 1,024 tones) | 600 MHz (1,667 ps) | missed: worst slack -113 ps by ideal clocks, at the pilot pass's CORDIC input select; the layout estimate meets the clock by 46 ps; 224,000 cells, 51,002 flops, 122,592 um^2 with the slot and output macros (before the two rounds of pipelining: -159 ps) | `make synth TOP=dh_est_top SYNTH_FILELIST=rtl/est_build_4x4.f` |
+| Clock, ASAP7 slow corner, whole estimator (4x4, 1,024 tones) | 600 MHz (1,667 ps) | missed: worst slack -258 ps by ideal clocks and fan-out wires, at the ingress's tone-map prefetch from `pwdata_i`; the layout estimate meets the clock by 58 ps, and every unit meets it in its own layout (Layout above); 223,560 cells, 51,055 flops, 122,560 um^2 with the slot and output macros | `make synth` (build/synth_est) |
 | Mutants killed or proved equivalent (the estimator's own table) | 30 rows, at most 2 waived | 32 rows (the 30 drawn and E01 and E02, which came back): 28 killed, E01, E02, E09 and E23 proved equivalent, none waived, every row in the simulator | `make mutants-est` (in `make ci`) |
 
 ### Known issues of the estimator
@@ -294,14 +294,16 @@ Every figure names the make target that measured it. Targets are the plan's figu
   fails on them and is listed in `dv/scripts/known_failures.txt`.
 - In the 64-tone test builds a symbol's 52 data tones take less time than the next symbol's pilot pass, so
   consecutive symbols are up to 20 idle cycles apart there (target 16). At 1,024 tones the gap is 1 cycle.
-- Timing: `make synth` of the whole estimator misses 600 MHz by 113 ps by ideal clocks (the layout estimate
-  meets it by 46 ps), with 169 failing endpoints. The failing paths are the pilot pass's CORDIC input select,
-  driven by `r3_valid_q` over 52 pins, into the CORDIC's first x register (-113 ps) and its direction
-  registers (-108 to -50 ps), the ingress's tone-map prefetch from `paddr_i` (-92 ps), the pilot pass's slope
-  gain product (-48 ps), the data pass's commit wait counter from `s_fft_tuser_i` (-47 ps), the pilot
-  correlation products (-33 ps) and the data pass's rotation sums and products (-29 and -25 ps). Synthesis
-  builds every adder as a ripple chain, so adds past about 22 bits need splitting. The estimator has not been
-  laid out, so the 5% hold budget at its pins is not checked yet (synthesis does not time hold).
+- Timing of the whole estimator in synthesis: `make synth` (build/synth_est) misses 600 MHz by 258 ps by
+  ideal clocks with fan-out wires (the layout estimate meets it by 58 ps), with 163 failing endpoints. The
+  worst is the ingress's tone-map prefetch from the APB write data (`pwdata_i`, -258 ps), which now passes
+  the registers' offer of the write and the ingress's gate with the packet hold; then the pilot pass's
+  CORDIC input (-62 ps), slope gain and angle products (-41 and -31 ps), the CORDIC's direction registers
+  (-29 ps), the data pass's rotation sums and products (-28 to -5 ps), the pilot correlation products (-21
+  ps) and the channel pass's scaler (-17 ps). Each of these paths lies in one unit, or crosses units within
+  the port budgets of the layout, and every unit meets 600 MHz in its own layout (Layout above), so these
+  misses are the synthesis tool's ideal-clock figure, not a layout's. Synthesis builds every adder as a
+  ripple chain, so adds past about 22 bits need splitting.
 - The estimator takes each tone's phase as constant over the training symbols (algorithm specification, LS
   estimate). With the plan's carrier offset, sampling offset and phase noise running through the training
   symbols as well, H carries the mean phase of the training, the pilot references the phase of training
@@ -351,16 +353,17 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
   and the gate-level runs were not repeated. The output buffer and the small units were laid out and proved
   again with the chip outputs' hold check, and pass. The release 1.0 layout table, the equivalence of the
   other routed units and the gate-level runs are those of release 1.0.
-- Timing of the whole top in synthesis: 600 MHz is missed at the slow corner by 33 ps by the synthesis
-  tool's layout estimate and by 215 ps by ideal clocks with fan-out wires (`make synth` on the present RTL
-  branch), where each unit of release 1.0 met it in its own layout. The sorter's 124-pin `slot_q` net of
-  release 1.0 (-49 and -576 ps) is gone: each survivor rank of a tree layer reads its own register copy of
-  the sorter's output slot, and each subgroup presents its own copy of its valid bits. The worst remaining
-  paths are the preprocessor's scaler products (-215 ps) and the square root's digit trial, which the
-  rounded-up root lengthened (-187 ps), rotation's zt sum (-167 ps), the soft output's bias and difference
-  sums (-167 and -159 ps), the preprocessor's update lanes and Gram carry (-179 to -159 ps); all failing
-  endpoints are in build/synth/violations.txt. Tree layer 0 synthesized alone misses by 20 ps in the
-  sorter's merge nodes, whose keys grew from 29 to 37 bits with the wider metrics.
+- Timing of the whole detector in synthesis: 600 MHz is missed at the slow corner by 27 ps by the synthesis
+  tool's layout estimate and by 249 ps by ideal clocks with fan-out wires (`make synth`), where every unit
+  meets it in its own layout. The sorter's 124-pin `slot_q` net of release 1.0 (-49 and -576 ps) is gone:
+  each survivor rank of a tree layer reads its own register copy of the sorter's output slot, and each
+  subgroup presents its own copy of its valid bits. The worst remaining paths are rotation's ztg sum (-249
+  ps), the channel ingress's tone and column checks from the chip pin `s_chan_tuser_i` (-205 ps), the
+  preprocessor's scaler products and gain divider (-182 and -177 ps), the soft output's bias and scaled sums
+  (-165 and -162 ps) and the Gram products (-146 ps); all failing endpoints are in build/synth/violations.txt.
+  The figure moves between runs with units whose RTL did not change: the run before gave -215 ps, with
+  rotation's zt sum at -167 ps. Tree layer 0 synthesized alone misses by 20 ps in the sorter's merge nodes,
+  whose keys grew from 29 to 37 bits with the wider metrics.
 - Accuracy on the RTL: with the corner-dropping shrink the 16-QAM gap to ML is 0.130 dB and the SER of
   every modulation is within 2.4% of the floating-point model, both measured on the bit-exact C model. The
   RTL harness gave the C model's errors exactly for QPSK, 16- and 64-QAM, but its 256-QAM SER run and the
