@@ -99,8 +99,8 @@ Every figure names the make target that measured it. Targets are the requirement
 | Mutants killed or proved equivalent (detector) | 30 rows, at most 2 waived | 42 rows (the 30 drawn and the 12 that had left and came back): 40 killed, M03 and M31 proved equivalent, none waived, every row in the simulator after a passing control run of its test | `make mutants` (in `make ci`) |
 | Line and branch coverage of rtl/ (detector) | 90% each | 99.2% of lines (2,490 of 2,509) and 96.7% of branches (526 of 544) over the whole design; the top level alone reaches 99.2% and 96.5%; per-unit table in the CI log | `make coverage` (in `make ci`) |
 | Test plan's cover points | every bin hit | 82 of 82 bins hit, 81 at the top level; a saturated child metric (`metric_cg`) is reached only by the child generator's unit tests since metrics became relative and 28 bits wide; the RTL's 10 cover properties hit | `make coverage` (in `make ci`) |
-| Layout, unit by unit at full size, 600 MHz at WC and BC | every net routed, no DRC, no negative setup or hold slack | On the release 1.0 RTL: 10 of 10 units pass. All ten: every net routed, 0 router DRC violations, worst setup slack 4.7 ps at WC (tree layer 0) and 103.0 ps at BC, worst hold slack 55.7 ps at WC and 12.6 ps at BC (channel store); 1,162,035 cells and 257,747 um^2 in all (table below). The output buffer and the small units, the only units with chip pins, pass again on the present RTL with the chip outputs' hold check: worst hold slack at a chip output 42.9 ps and 11.9 ps at BC | `make pnr` |
-| Routed units equal to their RTL | proved (exit 0) | On the release 1.0 RTL: 10 of 10 routed units of the layout table proved (exit 0), with the glue: the four tree layers (58,168 to 226,608 cells, up to 145 s and 4.1 GB each), soft output, rotation, the channel store with its 40 macros at their pins, the output buffer, the small units, and the channel preprocessor (194,689 cells, 132 s, peak 3.7 GB). The routed output buffer and small units of the present RTL and constraints are proved too (2 s and 1 s) | `make equiv` |
+| Layout of both blocks, unit by unit at full size, 600 MHz at WC and BC | every net routed, no DRC, no negative setup or hold slack | 16 of 16 units pass on the present RTL, the detector's ten and the estimator's six: every net routed, no wiring fault, 0 router DRC violations, worst setup slack 3.6 ps at WC (the estimator's symbol slots) and 103.5 ps at BC, worst hold slack 47.0 ps at WC (channel store) and 2.5 ps at BC (the estimator's small units); 1,680,722 cells and 390,673 um^2 in all (Layout below) | `make pnr` |
+| Routed units equal to their RTL | proved (exit 0) | On the present RTL: the channel store and the estimator's six units, routed in the last layout run, proved (3,237 to 131,726 cells of netlist, up to 43 s and 2.3 GB); the output buffer, the small units, rotation, soft output, tree layer 3 and the channel preprocessor proved on earlier layouts of the same RTL and constraints; tree layer 2's proof stopped unfinished and tree layers 1 and 0 not checked on this RTL. On the release 1.0 RTL all 10 units and the glue were proved | `make equiv` (the estimator's units with its unit and file lists, Layout below) |
 | Synthesized top equal to the RTL | proved (exit 0) | not proved (release 1.0 RTL): the check of the whole 868,349-cell netlist of the RTL before the preprocessor's last change ended undecided (exit 2) after 42 minutes, short of memory at a 6 GB budget, and again after 2,991 s at a 12 GB budget (peak 9.4 GB, the same job run by hand); the top's glue between the units, with every unit a black box, is proved (3,677 cells, exit 0) | `make equiv` |
 | Synthesized top from X: control outputs known after reset | all seven known | on the release 1.0 netlist: all seven known for 64 cycles after release on the 867,959-cell netlist (s_y_tready_o, s_chan_tready_o and pready_o 1, the others 0), 8 s | `make gatesim` |
 | Synthesized top in a top-level test | passes | on the release 1.0 netlist: `smoke_qpsk_k4` passes on the 867,959-cell netlist, every beat checked against the model, 11 s | `make gatesim` |
@@ -146,78 +146,86 @@ on the present RTL:
 
 ## Layout
 
-`make pnr` lays the design out unit by unit at full size, because the whole block, about 868,000 cells, is
-far past what the router takes in one piece. Each unit of `syn/units.txt` is synthesized alone and handed
-to the OpenROAD flow scripts, with the team's router as the flow's OpenROAD, from the one `syn/config.mk`
-and the one `syn/constraints.sdc`. Every distinct unit of the default build is laid out: the four tree
-layers (they differ by layer), the channel preprocessor and store (with its 40 SRAM macros), rotation, soft
-output, the output buffer (7 macros) and, as one group, the four small units (reset synchronizer,
-registers and both ingresses, `syn/dh_small_units.sv`). `syn/check_layout.py` reads the flow's reports and
-judges each unit at the slow (WC) and fast (BC) corners at 600 MHz; it fails on a missing report or section
-or a line it cannot parse. It also fails a unit whose clock period is not 1,667 ps, that has an input (other
+`make pnr` lays out both blocks unit by unit at full size, because each is past the 40,000 cells that the
+requirements allow in one piece (the detector about 1,040,000 cells, the estimator about 224,000). Each
+unit of the detector's `syn/units.txt` and of the estimator's `syn/est_units.txt` is synthesized alone from
+its block's default build and handed to the OpenROAD flow scripts, with the team's router as the flow's
+OpenROAD, from the one `syn/config.mk` and the one `syn/constraints.sdc`. Every distinct unit is laid out.
+In the detector these are the four tree layers (they differ by layer), the channel preprocessor, the
+channel store (32 SRAM macros), rotation, soft output, the output buffer (7 macros) and, as one group, the
+four small units (reset synchronizer, registers and both ingresses, `syn/dh_small_units.sv`). In the
+estimator they are the ingress, the symbol slots (32 macros), the channel pass, the pilot pass, the
+rotation (with their macros) and, as one group, the reset synchronizer and the registers
+(`syn/dh_est_small_units.sv`). Beyond these units the detector's top holds only the registers that hand
+the root list's valid bit and slot to the root layer, and the estimator's top only wiring, so those few
+registers are not laid out on their own.
+
+`syn/check_layout.py` reads the flow's reports and judges each unit at the slow (WC) and fast (BC) corners.
+A unit passes with every net routed, no wiring fault, no router DRC violation, and no negative setup or
+hold slack at either corner. It fails a unit whose clock period is not 1,667 ps, that has an input (other
 than the clock) or an output without both a minimum and a maximum delay, or that has an unconstrained
-timing endpoint, and prints the reason under the unit's row.
+timing endpoint, and prints the reason under the unit's row. A missing report or section, or a line it
+cannot parse, fails the unit too. `make pnr` fails if any unit fails.
 
 The SDC gives each unit the budget at its ports that the top gives it, as its comment states: an input
 driven straight from a flop of another unit arrives at 15% of the period and one that passes logic at 50%,
-an output leaves its receiver the rest of the period, the credit and allocation between output buffer and
-vector ingress get 25% and 45%, and chip pins keep 30%. Minimum delays are 1% between units and 5% at chip
-pins. Port delays count from the clock's arrival at a flop of the unit, at each corner. Before the clock
-tree the reset is not timed, since it is unbuffered until then. The clock has 50 ps of uncertainty for
-setup and 20 ps for hold, because hold compares launch and capture on the same edge, where jitter cancels.
+an output leaves its receiver the rest of the period, the credit and allocation between the detector's
+output buffer and vector ingress get 25% and 45%, and chip pins keep 30%. Minimum delays are 1% between
+units and 5% at chip pins, and a chip output must hold 83.4 ps after the edge. Port delays count from the
+clock's arrival at a flop of the unit, at each corner. Before the clock tree the reset is not timed, since
+it is unbuffered until then. The clock has 50 ps of uncertainty for setup and 20 ps for hold, because hold
+compares launch and capture on the same edge, where jitter cancels. Since the budgets split one period
+between the two sides of every connection, a path that runs from a logic input through more logic to a
+logic output of the same unit would have no share at all. The estimator had three such chains (the slots'
+in-use flag, the data queue's handshake with the pilot pass, and the tone map write against the packet
+hold), and its RTL now registers or gates them so that each leg starts or ends at a flop.
 
 The timing repairs keep a margin beyond zero slack, 40 ps for hold and 10 ps for setup
 (`HOLD_SLACK_MARGIN` and `SETUP_SLACK_MARGIN` in `syn/config.mk`), and the second hold pass after the clock
 tree (`syn/repair_hold.tcl`) keeps the same setup margin. Without the setup margin, hold padding at flop
-outputs went on until their setup slack was about 0 ps, and detailed routing then took 1 to 4 ps more. In
-that layout rotation missed setup at WC by 3.7 ps and the small units by 1.9 ps, and three tree layers kept
-only 0.3 to 1.3 ps. Routing still takes much of the margin. Tree layer 0 has 11.9 ps at WC after the clock
-tree, 4.9 ps after global routing and 4.7 ps routed. The price is less hold padding. The worst BC hold
-slack fell from 33.6 to 12.6 ps in the channel store and from 28.4 to 15.6 ps in the channel
-preprocessor (20.4 ps in its layout after its last RTL change), and stays positive in every unit.
+outputs went on until their setup slack was about 0 ps, and detailed routing then took 1 to 4 ps more.
+Routing still takes much of the margin, so the slow corner's worst slacks sit at a few picoseconds.
 
-The units whose RTL changed for release 1.1 were laid out again from the same config and SDC (`make pnr`
-on clean snapshots of the present RTL, two units at a time with two cores each). Tree layers 1 and 0
-were not run. The output buffer and the small units, the only units with chip pins, were laid out again on
-the present RTL once the SDC gave chip outputs their negative minimum delay, which asks each chip output to
-hold 83.4 ps after the edge. The other units have no chip pins, so that change leaves their constraints as
-they were. At BC the worst chip output keeps 42.9 ps of hold slack in the output buffer (`m_llr_tdata_o`)
-and 11.9 ps in the small units (`s_chan_tready_o`, whose path from `start_allowed_i` has 17.0 ps of setup
-slack at WC, so hold repair stopped short of its 40 ps margin). Synthesis does not time hold, so these two
-layouts are where the chip pins' hold budget is checked.
+Every unit is placed for 40% core utilization, but for the estimator's symbol slots. That unit is 32
+macros (89,000 um^2) beside 3,000 um^2 of cells, with about 1,000 pins, and its read data leave flops and
+must reach the pins by 15% of the period. At 40% its macros spread over a 478 um die and stood between the
+pins and those flops (-42.5 ps at WC). It gets a die that fits the macros (327 x 432 um), with the macros in
+columns above and below a band of cells (`syn/macro_band.tcl`), its pins at the band's two ends, and the
+flops that drive the read data pins kept within 10 um of those ends (`syn/est_slots_ports.tcl`).
 
-| Unit (release 1.1 RTL) | Cells | Area (um^2) | Setup WNS WC / BC (ps) | Hold worst WC / BC (ps) | DRC | Unrouted | Result | Proved equal to RTL |
+The table is the last `make pnr` on the present RTL, constraints and `syn/config.mk`, from a clean
+checkout after `make synth`. It ran as three `make pnr PNR_UNITS=...` calls at once, with the default three
+cores each, beside a CI run, so that the sixteen layouts took 57 minutes rather than about two hours one
+after another. Every unit passes at both corners with every net routed, no wiring fault and no router DRC
+violation. A unit took 3 minutes (the estimator's small units) to 30 minutes (tree layer 1), including its
+synthesis. Cells count standard cells and macros without fill, and area is the cells' and macros' area.
+The last column is `make equiv`'s check of the routed netlist against the unit's RTL (`routed/<unit>`). Where
+it says "earlier layout", the proof was of a layout of the same RTL and constraints made before this run,
+whose figures were the same as this run's.
+
+| Unit | Cells | Area (um^2) | Setup WNS WC / BC (ps) | Hold worst WC / BC (ps) | DRC | Unrouted | Result | Proved equal to RTL |
 |---|---|---|---|---|---|---|---|---|
-| Channel store (32 macros) | 43,711 | 93,561 | -86.0 / 69.3 | 81.7 / 35.7 | 0 | 0 | FAIL | yes (30 s) |
-| Rotation and pre-estimate | 66,354 | 8,445 | 7.8 / 108.7 | 79.3 / 19.9 | 0 | 0 | PASS | yes (46 s) |
-| Soft output | 95,880 | 12,566 | 5.8 / 107.8 | 71.1 / 27.5 | 0 | 0 | PASS | yes (90 s) |
-| Tree layer 3 (root) | 69,565 | 9,081 | 16.6 / 112.1 | 86.5 / 22.6 | 0 | 0 | PASS | yes (70 s) |
-| Channel preprocessor | 199,548 | 25,846 | 34.4 / 122.5 | 84.3 / 21.9 | 0 | 0 | PASS | yes (278 s, 3.2 GB) |
+| Output buffer (7 macros) | 12,672 | 2,090 | 16.1 / 113.3 | 69.1 / 34.9 | 0 | 0 | PASS | yes, earlier layout (2 s) |
+| Small units (reset, registers, both ingresses) | 6,648 | 799 | 11.0 / 111.2 | 67.6 / 11.9 | 0 | 0 | PASS | yes, earlier layout (1 s) |
+| Channel store (32 macros) | 55,297 | 94,544 | 8.6 / 114.6 | 47.0 / 26.8 | 0 | 0 | PASS | yes (11 s) |
+| Rotation and pre-estimate | 66,354 | 8,445 | 7.8 / 108.7 | 79.3 / 19.9 | 0 | 0 | PASS | yes, earlier layout (46 s) |
+| Soft output | 95,880 | 12,566 | 5.8 / 107.8 | 71.1 / 27.5 | 0 | 0 | PASS | yes, earlier layout (90 s) |
+| Tree layer 3 (root) | 69,565 | 9,081 | 16.6 / 112.1 | 86.5 / 22.6 | 0 | 0 | PASS | yes, earlier layout (70 s) |
+| Channel preprocessor | 199,548 | 25,846 | 34.4 / 122.5 | 84.3 / 21.9 | 0 | 0 | PASS | yes, earlier layout (278 s, 3.2 GB) |
 | Tree layer 2 | 275,401 | 34,046 | 6.2 / 104.0 | 73.5 / 19.1 | 0 | 0 | PASS | not finished (stopped after 7 minutes) |
-| Output buffer (7 macros) | 12,672 | 2,090 | 16.1 / 113.3 | 69.1 / 34.9 | 0 | 0 | PASS | yes (2 s) |
-| Small units (reset, registers, both ingresses) | 6,648 | 799 | 11.0 / 111.2 | 67.6 / 11.9 | 0 | 0 | PASS | yes (1 s) |
+| Tree layer 1 | 284,784 | 35,666 | 5.6 / 107.9 | 79.0 / 21.0 | 0 | 0 | PASS | not run on this RTL |
+| Tree layer 0 | 277,024 | 34,914 | 15.8 / 113.6 | 79.4 / 21.9 | 0 | 0 | PASS | not run on this RTL |
+| Estimator small units (reset, registers) | 3,503 | 444 | 7.7 / 110.4 | 82.7 / 2.5 | 0 | 0 | PASS | yes (2 s, control rule off) |
+| Estimator ingress | 34,703 | 4,625 | 10.4 / 110.0 | 68.4 / 19.4 | 0 | 0 | PASS | yes (19 s) |
+| Estimator symbol slots (32 macros) | 39,302 | 92,036 | 3.6 / 103.5 | 66.8 / 17.9 | 0 | 0 | PASS | yes (8 s) |
+| Estimator rotation (8 macros) | 55,548 | 7,794 | 17.6 / 114.5 | 91.8 / 25.4 | 0 | 0 | PASS | yes (28 s) |
+| Estimator pilot pass (4 macros) | 68,718 | 9,348 | 11.3 / 110.2 | 66.3 / 23.0 | 0 | 0 | PASS | yes (30 s) |
+| Estimator channel pass | 135,775 | 18,429 | 7.0 / 111.5 | 73.8 / 13.8 | 0 | 0 | PASS | yes (43 s, 2.3 GB) |
+| All sixteen | 1,680,722 | 390,673 | | | 0 | 0 | 16 of 16 pass | |
 
-The table that follows is release 1.0's.
-
-| Unit | Cells | Area (um^2) | Setup WNS WC / BC (ps) | Hold worst WC / BC (ps) | DRC | Unrouted | Result |
-|---|---|---|---|---|---|---|---|
-| Output buffer | 10,372 | 1,911 | 14.3 / 112.8 | 70.0 / 35.0 | 0 | 0 | PASS |
-| Small units (reset, registers, both ingresses) | 6,212 | 766 | 9.3 / 109.0 | 67.3 / 28.7 | 0 | 0 | PASS |
-| Channel store | 51,894 | 116,149 | 6.9 / 103.0 | 55.7 / 12.6 | 0 | 0 | PASS |
-| Rotation and pre-estimate | 66,787 | 8,463 | 10.3 / 108.8 | 77.3 / 21.4 | 0 | 0 | PASS |
-| Soft output | 93,681 | 12,305 | 15.6 / 114.0 | 73.6 / 19.9 | 0 | 0 | PASS |
-| Tree layer 3 (root) | 60,319 | 7,857 | 18.8 / 113.8 | 85.2 / 19.3 | 0 | 0 | PASS |
-| Channel preprocessor | 200,314 | 25,826 | 31.0 / 117.0 | 79.2 / 20.4 | 0 | 0 | PASS |
-| Tree layer 2 | 218,616 | 27,430 | 11.8 / 110.9 | 88.2 / 22.5 | 0 | 0 | PASS |
-| Tree layer 1 | 233,135 | 28,935 | 9.7 / 106.0 | 80.9 / 27.7 | 0 | 0 | PASS |
-| Tree layer 0 | 220,705 | 28,105 | 4.7 / 113.4 | 64.6 / 21.1 | 0 | 0 | PASS |
-| All ten | 1,162,035 | 257,747 | | | 0 | 0 | 10 of 10 pass |
-Cells count standard cells and macros without fill. Every unit was laid out on the RTL, constraints and
-`syn/config.mk` of this release (`make pnr`, judged by `syn/check_layout.py`), two units at a time with two
-cores each on the shared 8-core machine. The channel preprocessor was laid out again after its last RTL
-change, which touched no other unit. A unit took 5 minutes (output buffer) to 51 minutes (tree layer 1)
-including its synthesis. Area is the units' cell and macro area. The channel store's cells include the hold
-buffers at its macros' data pins.
+`make equiv` lists the detector's units alone. The estimator's routed units were checked by the same
+script with the estimator's unit and file lists (`make equiv EQCHECK_UNITS=syn/est_units.txt
+SYNTH_FILELIST=rtl/est_build_4x4.f TOP=dh_est_top EQCHECK_CONTROL_RULE_OFF=routed/est_small_units`).
 
 ## Channel estimator
 
@@ -342,17 +350,12 @@ Every figure names the make target that measured it. Targets are the plan's figu
 
 Each line is a missed target, a weakness or a step not yet run, with its reason.
 
-- Release 1.1 sign-off is not complete, so VERSION still reads 1.0. Of the units whose RTL changed, `make pnr`
-  laid out the channel preprocessor, rotation, soft output and tree layers 3 and 2 again (table below): each
-  passes at both corners with every net routed and no DRC, and each but tree layer 2, whose proof was stopped
-  unfinished, is proved equal to its RTL (`make equiv`). The channel store, now with 32 macros, misses setup
-  at WC by 86.0 ps, on its write address, which comes from the preprocessor through the load/look-up select
-  straight to every macro of a bank spread across the die, and by 56.1 ps on `rsp_err_o`, whose flop also
-  gates the record and the events. Registering the write port inside the store and giving `rsp_err_o` its own
-  flop would remove both; not done. Tree layers 1 and 0 were not laid out again, and the whole top, the glue
-  and the gate-level runs were not repeated. The output buffer and the small units were laid out and proved
-  again with the chip outputs' hold check, and pass. The release 1.0 layout table, the equivalence of the
-  other routed units and the gate-level runs are those of release 1.0.
+- Release 1.1 sign-off is not complete, so VERSION still reads 1.0. `make pnr` passes on the present RTL
+  for every unit of both blocks (Layout). Tree layer 2's equivalence proof was stopped unfinished and tree
+  layers 1 and 0 were not checked on this RTL. The whole top, the glue and the gate-level runs
+  (`make gatesim`) were not repeated on this RTL, and their figures above are release 1.0's.
+- `make equiv` lists the detector's units alone. The estimator's routed units pass the same script when it
+  is given the estimator's unit and file lists (Layout), but no make target runs them that way.
 - Timing of the whole detector in synthesis: 600 MHz is missed at the slow corner by 27 ps by the synthesis
   tool's layout estimate and by 249 ps by ideal clocks with fan-out wires (`make synth`), where every unit
   meets it in its own layout. The sorter's 124-pin `slot_q` net of release 1.0 (-49 and -576 ps) is gone:
@@ -416,10 +419,15 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
   rotation and soft output. The root layer now takes 22 cycles against the 20 of the original budget, and
   the sum stays within 160.
 - Layout (`make pnr`): every unit passes, and the 10 ps setup margin of the repairs is what keeps the slow
-  corner met. Routing took 7.2 ps of it in tree layer 0, which ends at 4.7 ps. Without it, rotation missed setup by 3.7 ps and
-  the small units by 1.9 ps, at wide output buses driven straight from flops (rotation's `layer_param_o`,
-  the vector ingress's `vec_y_o` and `ctx_o`) that must settle within the 15% share of the period that the
-  SDC gives a flop output. Register copies closer to those ports were not tried.
+  corner met. Routing takes part of it, so seven units end below 8 ps at WC, the least the estimator's symbol
+  slots at 3.6 ps, on read data outputs whose paths are a flop, an inverter and hold buffers. Without the
+  margin, rotation missed setup by 3.7 ps and the small units by 1.9 ps, at wide output buses driven
+  straight from flops (rotation's `layer_param_o`, the vector ingress's `vec_y_o` and `ctx_o`) that must
+  settle within the 15% share of the period that the SDC gives a flop output. Register copies closer to
+  those ports were not tried. At BC the estimator's small units keep only 2.5 ps of hold slack.
+- The estimator's symbol slots have a floorplan of their own in `syn/config.mk` (die, macro columns, pin
+  sides and regions for the read data flops), and every other unit keeps the common 40% utilization. The
+  channel store, with the same 32 macros, meets timing without it.
 - Layout of the root tree layer leaves its list inputs free, although the top drives a constant root list,
   so that unit carries logic the top's synthesis removes.
 - Assertions: the RAM wrappers and the estimator's top enable their checks by a flag that rises at the first
