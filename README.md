@@ -104,7 +104,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | Synthesized top equal to the RTL | proved (exit 0) | not proved (release 1.0 RTL): the check of the whole 868,349-cell netlist of the RTL before the preprocessor's last change ended undecided (exit 2) after 42 minutes, short of memory at a 6 GB budget, and again after 2,991 s at a 12 GB budget (peak 9.4 GB, the same job run by hand); the top's glue between the units, with every unit a black box, is proved (3,677 cells, exit 0) | `make equiv` |
 | Synthesized top from X: control outputs known after reset | all seven known | on the release 1.0 netlist: all seven known for 64 cycles after release on the 867,959-cell netlist (s_y_tready_o, s_chan_tready_o and pready_o 1, the others 0), 8 s | `make gatesim` |
 | Synthesized top in a top-level test | passes | on the release 1.0 netlist: `smoke_qpsk_k4` passes on the 867,959-cell netlist, every beat checked against the model, 11 s | `make gatesim` |
-| CI time (`.ci/run` on a clean clone, empty HOME) | about 30 minutes, at most 120 | missed: 2,581 s (43 minutes) on this 8-core machine while three layouts ran beside it, 12,077 CPU seconds as `make ci` counts them (aim 10,000), 287 checks passed, 0 failed, the 4 estimator `back_to_back` tests as listed known failures; both mutant tables every row killed or proved (560 s and 149 s); the build folder ended at 2.4 GB | `.ci/run` |
+| CI time (`.ci/run` on a clean clone, empty HOME) | about 30 minutes, at most 120 | missed: 2,207 s (37 minutes) on this 8-core machine, 16,495 CPU seconds as `make ci` counts them (aim 10,000), 287 checks passed, 0 failed, the 4 estimator `back_to_back` tests as listed known failures; both mutant tables every row killed or proved (445 s and 136 s); the build folder ended at 2.4 GB | `.ci/run` |
 
 The accuracy runs use fixed-seed 15-tap Rayleigh channels (100 ns RMS delay), and the harness checks
 every output beat against the bit-exact model. Their SNR points, intervals and run times are in
@@ -406,15 +406,14 @@ Each line is a missed target, a weakness or a step not yet run, with its reason.
 - The sorter's subgroups break equal metrics by arrival order, which relies on survivors arriving in rank
   order with lane 0 first, as the tree layer issues them. The proof assumes this input rule, and the
   subgroup's insertion assertion checks it in simulation.
-- CI time: the last `.ci/run` took 2,581 s on this 8-core machine, beside three layouts, and 12,077 CPU
-  seconds by `make ci`'s count, past the aims of 30 minutes and 10,000 CPU seconds. The run before it, alone
-  on the machine, took 2,495 s and 18,512 CPU seconds. The run before the mutant proofs and the estimator's
-  mutant table took 1,625 s and 12,178 CPU seconds. The mutant proofs (M03 about
+- CI time: the last `.ci/run` took 2,207 s on this 8-core machine and 16,495 CPU seconds by `make ci`'s
+  count, past the aims of 30 minutes and 10,000 CPU seconds. The run before the mutant proofs and the
+  estimator's mutant table took 1,625 s and 12,178 CPU seconds. The mutant proofs (M03 about
   11 minutes, M31 and E09 a few) run eqy with as many jobs as the machine has cores. The estimator's
   benches added about 5,600 CPU seconds, most of it in the end-to-end bench, which builds the detector's top
   level as well and compiles at -O1 (1,404 CPU seconds, against 422 without optimization, where its long test
   took 223 of its 300 seconds). On a 2-core machine the run would come near the 120-minute limit; it was not
-  measured there. Lint (1,408 s) and the proofs (1,154 s) run beside the simulations.
+  measured there. Lint (1,154 s) and the proofs (825 s) run beside the simulations.
 - The latency grew from 131 to 141 cycles: two cycles per tree layer for the child generator, one each in
   rotation and soft output. The root layer now takes 22 cycles against the 20 of the original budget, and
   the sum stays within 160.
